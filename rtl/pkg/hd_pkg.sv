@@ -1,0 +1,478 @@
+package hd_pkg;
+
+  // build configuration
+  typedef struct packed {
+    int unsigned NumCh;
+    int unsigned NumBasis;
+    int unsigned NumAngles;
+    int unsigned NumBanks;
+    int unsigned BankCodewords;
+    int unsigned MaxSnap;
+    int unsigned MaxVirt;
+    int unsigned SlotSamples;
+    int unsigned NumSlots;
+    int unsigned AxiDataW;
+    int unsigned MatchRows;
+    int unsigned MatchElems;
+    int unsigned CovMacs;
+    int unsigned QrProcs;
+  } hd_cfg_t;
+
+  localparam hd_cfg_t HdCfgLarge = '{
+    NumCh:         16,
+    NumBasis:      8,
+    NumAngles:     4,
+    NumBanks:      4,
+    BankCodewords: 256,
+    MaxSnap:       64,
+    MaxVirt:       32,
+    SlotSamples:   1024,
+    NumSlots:      2,
+    AxiDataW:      256,
+    MatchRows:     8,
+    MatchElems:    8,
+    CovMacs:       16,
+    QrProcs:       8
+  };
+
+  localparam hd_cfg_t HdCfgSmall = '{
+    NumCh:         8,
+    NumBasis:      4,
+    NumAngles:     3,
+    NumBanks:      2,
+    BankCodewords: 128,
+    MaxSnap:       32,
+    MaxVirt:       16,
+    SlotSamples:   256,
+    NumSlots:      2,
+    AxiDataW:      128,
+    MatchRows:     4,
+    MatchElems:    4,
+    CovMacs:       16,
+    QrProcs:       4
+  };
+
+  // fixed block sizes
+  localparam int unsigned NumRings = 4;
+  localparam int unsigned NumStreams = 10;
+  localparam int unsigned StreamW = 4;
+  localparam int unsigned AxiAddrW = 40;
+  localparam int unsigned AxiIdW = 4;
+  localparam int unsigned AxiMaxOutstanding = 16;
+  localparam int unsigned AxiMaxBurstBeats = 16;
+  localparam int unsigned ApbAddrW = 12;
+  localparam int unsigned ObjHeaderBytes = 16;
+  localparam int unsigned DescBytes = 64;
+  localparam int unsigned RecordBytes = 64;
+  localparam int unsigned PayloadBytes = 48;
+  localparam int unsigned SampleW = 16;
+  localparam int unsigned QrW = 20;
+  localparam int unsigned ScoreW = 32;
+  localparam int unsigned CodeIdxW = 10;
+  localparam int unsigned CbReadLatency = 2;
+  localparam int unsigned CreditResetValue = 4;
+
+  // stream numbers, also the AXI read ID of each stream
+  localparam logic [StreamW-1:0] StreamDesc0 = 4'd0;
+  localparam logic [StreamW-1:0] StreamSnap0 = 4'd4;
+  localparam logic [StreamW-1:0] StreamCodebook = 4'd8;
+  localparam logic [StreamW-1:0] StreamSelfTest = 4'd9;
+
+  // sample types, real part in the low half as in memory
+  typedef struct packed {
+    logic signed [SampleW-1:0] im;
+    logic signed [SampleW-1:0] re;
+  } hd_cplx16_t;
+
+  typedef struct packed {
+    logic signed [QrW-1:0] im;
+    logic signed [QrW-1:0] re;
+  } hd_cplx20_t;
+
+  // object header, byte 0 in the least significant bits
+  typedef struct packed {
+    logic [31:0] crc;
+    logic [31:0] flags;
+    logic [15:0] length;
+    logic [15:0] counter;
+    logic [31:0] data_id;
+  } hd_obj_hdr_t;
+
+  // descriptor payload
+  localparam int unsigned DescFlagCalSet = 0;
+  localparam int unsigned DescFlagFbEn = 1;
+
+  typedef struct packed {
+    logic [191:0] reserved;
+    logic [15:0]  thr_frac;
+    logic [15:0]  cw_count;
+    logic [7:0]   flags;
+    logic [7:0]   bank;
+    logic [7:0]   num_virt;
+    logic [7:0]   num_snap;
+    logic [7:0]   num_sub;
+    logic [7:0]   num_angles;
+    logic [7:0]   num_basis;
+    logic [7:0]   num_ch;
+    logic [31:0]  tag;
+    logic [31:0]  snap_addr_hi;
+    logic [31:0]  snap_addr_lo;
+  } hd_desc_t;
+
+  // record payload
+  typedef struct packed {
+    logic [ScoreW-1:0] score;
+    logic signed [15:0] offset;
+    logic [15:0] index;
+  } hd_peak_rec_t;
+
+  localparam int unsigned RecStatusLowRank = 0;
+  localparam int unsigned RecStatusFault = 1;
+
+  typedef struct packed {
+    hd_peak_rec_t [3:0] peaks;
+    logic [31:0] reserved;
+    logic [7:0]  edge_mask;
+    logic [7:0]  exponent;
+    logic [7:0]  peak_count;
+    logic [7:0]  rank;
+    logic [7:0]  status;
+    logic [7:0]  fault;
+    logic [15:0] ring_index;
+    logic [31:0] tag;
+  } hd_rec_payload_t;
+
+  // fault codes, object in the high nibble and kind in the low nibble
+  typedef enum logic [7:0] {
+    FaultNone        = 8'h00,
+    FaultDescCrc     = 8'h11,
+    FaultDescCounter = 8'h12,
+    FaultDescId      = 8'h13,
+    FaultDescLength  = 8'h14,
+    FaultDescAxi     = 8'h15,
+    FaultSnapCrc     = 8'h21,
+    FaultSnapCounter = 8'h22,
+    FaultSnapId      = 8'h23,
+    FaultSnapLength  = 8'h24,
+    FaultSnapAxi     = 8'h25,
+    FaultCfgBasis    = 8'h31,
+    FaultCfgSlot     = 8'h32,
+    FaultCfgSmooth   = 8'h33,
+    FaultCfgSubarray = 8'h34,
+    FaultCfgRange    = 8'h35,
+    FaultCfgAlign    = 8'h36,
+    FaultBankInvalid = 8'h41,
+    FaultEccUncorr   = 8'h42,
+    FaultAlive       = 8'h51
+  } hd_fault_e;
+
+  // e2e verdict kinds, combined with the object nibble above
+  typedef enum logic [3:0] {
+    E2eOk      = 4'h0,
+    E2eCrc     = 4'h1,
+    E2eCounter = 4'h2,
+    E2eId      = 4'h3,
+    E2eLength  = 4'h4,
+    E2eAxi     = 4'h5
+  } hd_e2e_kind_e;
+
+  // job token
+  typedef struct packed {
+    logic [1:0]  ring;
+    logic [15:0] ring_idx;
+    logic        self_test;
+    logic [7:0]  fault;
+    logic [31:0] tag;
+    logic [4:0]  num_ch;
+    logic [3:0]  num_basis;
+    logic [2:0]  num_angles;
+    logic [5:0]  num_sub;
+    logic [6:0]  num_snap;
+    logic [5:0]  num_virt;
+    logic [1:0]  bank;
+    logic        bank_held;
+    logic        cal_set;
+    logic        cal_held;
+    logic        fb_en;
+    logic [8:0]  cw_count;
+    logic [15:0] thr_frac;
+    logic [15:0] rank_frac;
+    logic [QrW-1:0] rank_floor;
+    logic [1:0]  slot;
+    logic signed [7:0] exponent;
+    logic [3:0]  rank;
+    logic        low_rank;
+  } hd_job_t;
+
+  // read command from hd_jobs to hd_axi, carried with every beat
+  typedef struct packed {
+    logic [StreamW-1:0] stream;
+    logic [1:0]  land;
+    logic [15:0] exp_len;
+    logic [7:0]  skip_add;
+  } hd_rd_tag_t;
+
+  typedef struct packed {
+    hd_rd_tag_t tag;
+    logic [AxiAddrW-1:0] addr;
+    logic [9:0] beats;
+  } hd_rd_cmd_t;
+
+  // R beat sideband from hd_axi to hd_e2e
+  typedef struct packed {
+    hd_rd_tag_t tag;
+    logic first;
+    logic last;
+    logic err;
+  } hd_rd_beat_t;
+
+  // landing write from hd_e2e (realigned payload words)
+  typedef struct packed {
+    logic [StreamW-1:0] stream;
+    logic [1:0] land;
+    logic [9:0] addr;
+  } hd_land_t;
+
+  // object verdict from hd_e2e
+  typedef struct packed {
+    logic [StreamW-1:0] stream;
+    logic [1:0] land;
+    hd_e2e_kind_e kind;
+  } hd_verdict_t;
+
+  // per-stream configuration and status
+  typedef struct packed {
+    logic [31:0] data_id;
+    logic [7:0]  window;
+    logic        cnt_en;
+  } hd_stream_cfg_t;
+
+  typedef struct packed {
+    logic [15:0] ref_cnt;
+    logic [7:0]  skip;
+    logic        ref_valid;
+  } hd_stream_sts_t;
+
+  // record write request from hd_e2e to hd_axi
+  typedef struct packed {
+    logic [1:0] ring;
+    logic [3:0] tag;
+    logic [AxiAddrW-1:0] addr;
+  } hd_wr_cmd_t;
+
+  typedef struct packed {
+    logic [1:0] ring;
+    logic [3:0] tag;
+    logic ok;
+  } hd_wr_done_t;
+
+  // peak result from hd_peak
+  typedef struct packed {
+    logic [CodeIdxW-1:0] index;
+    logic signed [15:0] offset;
+    logic [ScoreW-1:0] score;
+    logic edge_flag;
+  } hd_peak_t;
+
+  // codebook bank states
+  typedef enum logic [1:0] {
+    BankInvalid = 2'd0,
+    BankLoading = 2'd1,
+    BankValid   = 2'd2
+  } hd_bank_state_e;
+
+  // fault sources, bit positions of the safety status
+  typedef enum int unsigned {
+    FsE2eCrc      = 0,
+    FsE2eCounter  = 1,
+    FsE2eId       = 2,
+    FsE2eLength   = 3,
+    FsE2eResync   = 4,
+    FsAxiRead     = 5,
+    FsAxiWrite    = 6,
+    FsRecRetry    = 7,
+    FsAxiStray    = 8,
+    FsCbLoad      = 9,
+    FsEccCorr     = 10,
+    FsEccUncorr   = 11,
+    FsAliveStall  = 12,
+    FsAliveJump   = 13,
+    FsAliveEarly  = 14,
+    FsAliveExpiry = 15,
+    FsWatchdog    = 16,
+    FsCfgReject   = 17,
+    FsStMismatch  = 18,
+    FsStSkip      = 19
+  } hd_fault_src_e;
+
+  localparam int unsigned NumFaultSrc = 20;
+
+  typedef struct packed {
+    logic crc;
+    logic counter;
+    logic id;
+    logic length;
+    logic resync;
+    logic [StreamW-1:0] stream;
+  } hd_e2e_fault_t;
+
+  typedef struct packed {
+    logic rd_err;
+    logic wr_err;
+    logic stray;
+  } hd_axi_fault_t;
+
+  typedef struct packed {
+    logic rec_retry;
+    logic cfg_reject;
+  } hd_jobs_fault_t;
+
+  typedef struct packed {
+    logic load_fail;
+    logic ecc_corr;
+    logic ecc_uncorr;
+  } hd_cb_fault_t;
+
+  typedef struct packed {
+    logic stall;
+    logic jump;
+    logic early;
+    logic expiry;
+  } hd_alive_fault_t;
+
+  // per-source alive monitor settings
+  typedef struct packed {
+    logic        enable;
+    logic [7:0]  increment;
+    logic [23:0] win_min;
+    logic [23:0] win_max;
+  } hd_alive_cfg_t;
+
+  // stage activity for the watchdogs
+  typedef struct packed {
+    logic busy;
+    logic moved;
+  } hd_stage_mon_t;
+
+  localparam int unsigned NumStages = 6;
+  localparam int unsigned StageCond = 0;
+  localparam int unsigned StageCov = 1;
+  localparam int unsigned StageQr = 2;
+  localparam int unsigned StageMatch = 3;
+  localparam int unsigned StagePeak = 4;
+  localparam int unsigned StageJobs = 5;
+
+  // dual-rail fault pair codes
+  localparam logic [1:0] FaultPairIdle = 2'b01;
+  localparam logic [1:0] FaultPairFault = 2'b10;
+
+  // reaction classes
+  typedef enum logic [1:0] {
+    ClassStatus = 2'd0,
+    ClassPair   = 2'd1,
+    ClassSafe   = 2'd2
+  } hd_class_e;
+
+  // internal register bus, response exactly one cycle after the request
+  typedef struct packed {
+    logic valid;
+    logic write;
+    logic [ApbAddrW-1:0] addr;
+    logic [31:0] wdata;
+  } hd_reg_req_t;
+
+  typedef struct packed {
+    logic valid;
+    logic error;
+    logic [31:0] rdata;
+  } hd_reg_rsp_t;
+
+  // APB4 subordinate port
+  typedef struct packed {
+    logic [ApbAddrW-1:0] paddr;
+    logic [2:0]  pprot;
+    logic        psel;
+    logic        penable;
+    logic        pwrite;
+    logic [31:0] pwdata;
+    logic [3:0]  pstrb;
+  } hd_apb_req_t;
+
+  typedef struct packed {
+    logic        pready;
+    logic [31:0] prdata;
+    logic        pslverr;
+  } hd_apb_rsp_t;
+
+  // AXI4 manager port, one set of structs per data width
+  typedef struct packed {
+    logic [AxiIdW-1:0] id;
+    logic [AxiAddrW-1:0] addr;
+    logic [7:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+    logic lock;
+    logic [3:0] cache;
+    logic [2:0] prot;
+    logic [3:0] qos;
+  } hd_axi_ax_t;
+
+  typedef struct packed {
+    hd_axi_ax_t aw;
+    logic aw_valid;
+    logic [255:0] w_data;
+    logic [31:0] w_strb;
+    logic w_last;
+    logic w_valid;
+    logic b_ready;
+    hd_axi_ax_t ar;
+    logic ar_valid;
+    logic r_ready;
+  } hd_axi256_req_t;
+
+  typedef struct packed {
+    logic aw_ready;
+    logic w_ready;
+    logic [AxiIdW-1:0] b_id;
+    logic [1:0] b_resp;
+    logic b_valid;
+    logic ar_ready;
+    logic [AxiIdW-1:0] r_id;
+    logic [255:0] r_data;
+    logic [1:0] r_resp;
+    logic r_last;
+    logic r_valid;
+  } hd_axi256_rsp_t;
+
+  typedef struct packed {
+    hd_axi_ax_t aw;
+    logic aw_valid;
+    logic [127:0] w_data;
+    logic [15:0] w_strb;
+    logic w_last;
+    logic w_valid;
+    logic b_ready;
+    hd_axi_ax_t ar;
+    logic ar_valid;
+    logic r_ready;
+  } hd_axi128_req_t;
+
+  typedef struct packed {
+    logic aw_ready;
+    logic w_ready;
+    logic [AxiIdW-1:0] b_id;
+    logic [1:0] b_resp;
+    logic b_valid;
+    logic ar_ready;
+    logic [AxiIdW-1:0] r_id;
+    logic [127:0] r_data;
+    logic [1:0] r_resp;
+    logic r_last;
+    logic r_valid;
+  } hd_axi128_rsp_t;
+
+  localparam logic [1:0] AxiRespOkay = 2'b00;
+  localparam logic [1:0] AxiRespSlvErr = 2'b10;
+  localparam logic [1:0] AxiRespDecErr = 2'b11;
+
+endpackage
