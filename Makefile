@@ -1,0 +1,36 @@
+# Herder-DOA build and check targets. Tool commands live in tools/tools.mk.
+
+BUILD ?= build
+RTL_F := rtl/hd_doa.f
+LARGE_TOP := hd_doa
+SMALL_TOP := hd_doa_small
+LINT_CFG := rtl/lint.vlt
+
+include tools/tools.mk
+
+.PHONY: all ci lint lint-verilator lint-slang test elab model synth pnr clean
+
+all: ci
+
+ci: lint test elab
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall $(LINT_CFG) -f $(RTL_F) --top-module $(LARGE_TOP)
+	verilator --lint-only -Wall $(LINT_CFG) -f $(RTL_F) rtl/top/hd_doa_small.sv --top-module $(SMALL_TOP)
+
+lint-slang:
+	slang -q -f $(RTL_F) --top $(LARGE_TOP)
+	slang -q -f $(RTL_F) rtl/top/hd_doa_small.sv --top $(SMALL_TOP)
+
+test:
+	bash dv/regress.sh
+
+elab: elab-large elab-small
+
+model:
+	bash model/run.sh
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,570 @@
+Herder-DOA interface specification
+==================================
+
+Herder-DOA estimates the directions of arrival of radar detections. The host
+places one descriptor per detection in one of four descriptor rings in memory.
+The engine fetches the descriptor and the detection's snapshot block over AXI4,
+checks both end to end, estimates up to K angles by projection and parallel
+matching pursuit against a codebook bank, and writes a 64-byte record into the
+ring's completion ring. Every object that the engine reads or writes carries
+the protected header of this document.
+
+The method is the one of "A Low Complexity, High Throughput DoA Estimation Chip
+Design for Adaptive Beamforming" (section 2.2), with the array size, codebook,
+word lengths and cycle counts of this specification.
+
+This document specifies what is visible at the ports and registers of
+``hd_doa``. It is the reference for the testbench and the reference model.
+
+Builds
+------
+
+Both builds come from one configuration struct (``hd_cfg_t`` in ``hd_pkg``).
+
+=====================================  ==============  ==============
+Parameter                              Large           Small
+=====================================  ==============  ==============
+Subarray channels N (max)              16              8
+Basis columns Kb (max)                 8               4
+Reported angles K (max)                4               3
+Codebook banks                         4               2
+Codewords per bank                     256             128
+Snapshots L (max)                      64              32
+Virtual channels V (max)               32              16
+Staging slot capacity (samples)        1,024           256
+Staging slots                          2               2
+AXI data width (bits)                  256             128
+Match engine complex MACs              64 (8 x 8)      16 (4 x 4)
+=====================================  ==============  ==============
+
+The small build is ``hd_doa_small``, a wrapper that sets the small constants and
+the 128-bit AXI types.
+
+Ports
+-----
+
+All ports are synchronous to ``clk_i``.
+
+=====================  ===========  ======================  ============================================
+Port                   Direction    Type                    Description
+=====================  ===========  ======================  ============================================
+``clk_i``              in           1                       Clock, 450 MHz in the reference flow
+``rst_ni``             in           1                       Asynchronous reset, active low
+``apb_req_i``          in           ``hd_apb_req_t``        APB4 subordinate request, 12-bit address
+``apb_rsp_o``          out          ``hd_apb_rsp_t``        APB4 subordinate response
+``axi_req_o``          out          ``axi_req_t``           AXI4 manager request, 40-bit address, 4-bit ID
+``axi_rsp_i``          in           ``axi_rsp_t``           AXI4 manager response
+``alive_strobe_i``     in           4                       Alive strobe of each monitored source
+``alive_count_i``      in           4 x 8                   Alive counter of each monitored source
+``own_alive_count_o``  out          8                       The engine's own alive counter
+``own_alive_strobe_o`` out          1                       High for one cycle when the own counter steps
+``fault_pair_o``       out          2                       Dual-rail fault pair
+``irq_done_o``         out          1                       Done interrupt, level
+``irq_error_o``        out          1                       Error interrupt, level
+=====================  ===========  ======================  ============================================
+
+``axi_req_t`` and ``axi_rsp_t`` are ``hd_axi256_req_t`` and ``hd_axi256_rsp_t``
+in the large build and the 128-bit variants in the small build. The engine
+uses INCR bursts of full-width beats (``size`` equal to the bus width), at
+most 16 beats, never crossing a 4 KB boundary, with ``lock``, ``cache``,
+``prot`` and ``qos`` zero and every write strobe set. It has at most 16 read
+bursts outstanding and holds ``r_ready`` high. The fault pair reads 2'b01 when
+idle and 2'b10 on a fault. The two other codes never appear, and a safety
+manager must treat them as a fault.
+
+Objects
+-------
+
+Every object starts on a bus-width boundary with a 16-byte header, followed by
+the payload. Fields are little-endian.
+
+=======  ======  ================================================================
+Byte     Size    Field
+=======  ======  ================================================================
+0        4       Data ID
+4        2       Sequence counter
+6        2       Payload length in bytes, a multiple of 4
+8        4       Flags
+12       4       CRC-32
+16       n       Payload
+=======  ======  ================================================================
+
+The CRC is the CRC-32 of IEEE 802.3 (as computed by ``zlib.crc32``) over the
+header and the payload in address order, with the CRC field taken as zero.
+Bytes after the payload in the last beat are not covered. The flags of inbound
+objects are not checked. A record's flags hold the ring number in bits 1:0.
+
+Descriptor
+~~~~~~~~~~
+
+A descriptor is a 64-byte object (48-byte payload) read from the ring's
+descriptor stream.
+
+=======  ======  ==============  ============================================================
+Byte     Size    Field           Meaning
+=======  ======  ==============  ============================================================
+0        4       snap_addr_lo    Snapshot block address, bits 31:0, bus-aligned
+4        4       snap_addr_hi    Bits 39:32 in bits 7:0, other bits ignored
+8        4       tag             Copied into the record
+12       1       num_ch          N, channels of one subarray
+13       1       num_basis       Kb, basis columns
+14       1       num_angles      K, angles to report
+15       1       num_sub         S, subarrays for spatial smoothing
+16       1       num_snap        L, snapshots
+17       1       num_virt        V, virtual channels of the block
+18       1       bank            Codebook bank
+19       1       flags           Bit 0 calibration set, bit 1 forward-backward averaging
+20       2       cw_count        Codewords to score, from codeword 0
+22       2       thr_frac        Peak threshold as a fraction of the maximum (unsigned 0.16)
+24       24      reserved        Ignored
+=======  ======  ==============  ============================================================
+
+Snapshot block
+~~~~~~~~~~~~~~
+
+The payload holds V x L samples, 4 bytes each, snapshot-major: sample
+(l, v) is at payload byte ``4 * (l * V + v)``. A sample is the real part in
+bits 15:0 and the imaginary part in bits 31:16, both signed. The expected
+payload length is ``4 * V * L``.
+
+Codebook load
+~~~~~~~~~~~~~
+
+The payload holds a whole bank: codeword c, element n (n below the build's
+maximum N) is at payload byte ``4 * (c * Nmax + n)``, in the sample format. The
+expected payload length is 16,384 bytes in the large build and 4,096 in the
+small build. A job with N below Nmax uses elements 0 to N - 1 of each
+codeword.
+
+Record
+~~~~~~
+
+A record is a 64-byte object: data ID from ``REC_DATA_ID``, counter from
+``REC_COUNTER``, length 48, flags with the ring number.
+
+=======  ======  ==============  ============================================================
+Byte     Size    Field           Meaning
+=======  ======  ==============  ============================================================
+0        4       tag             The descriptor's tag
+4        2       ring_index      The descriptor's index in its ring
+6        1       fault           Fault code, 0 when the job ran
+7        1       status          Bit 0 low rank, bit 1 fault code not zero
+8        1       rank            Rank of the basis
+9        1       peak_count      Number of valid peaks
+10       1       exponent        Block exponent, signed
+11       1       edge_mask       Bit p set when peak p lies at the codebook edge
+12       4       reserved        Zero
+16       32      peaks           Four 8-byte peak entries, peak 0 first
+=======  ======  ==============  ============================================================
+
+A peak entry holds the codeword index (2 bytes), the offset (2 bytes, signed,
+in units of 2^-15 grid step, so 0.5 is 16384) and the score (4 bytes). Peaks
+are ordered by score, highest first, and entries from ``peak_count`` on are
+zero. A record with a fault code has rank, peak count, exponent, edge mask and
+all peaks zero.
+
+Fault codes
+-----------
+
+=======  ======================  ===============================================================
+Code     Name                    Cause
+=======  ======================  ===============================================================
+0x00     none
+0x11     descriptor CRC          Descriptor failed its CRC
+0x12     descriptor counter      Descriptor failed its counter check
+0x13     descriptor data ID      Descriptor data ID differs from the stream's
+0x14     descriptor length       Descriptor payload length is not 48
+0x15     descriptor AXI          A beat of the descriptor read returned SLVERR or DECERR
+0x21     snapshot CRC            As above, for the snapshot block
+0x22     snapshot counter
+0x23     snapshot data ID
+0x24     snapshot length         Payload length is not 4 x V x L
+0x25     snapshot AXI
+0x31     basis                   Kb above N
+0x32     slot                    V x L above the staging slot capacity
+0x33     smoothing               L x S above 256
+0x34     subarray                S above V - N + 1
+0x35     range                   A field outside the build (below)
+0x36     alignment               Snapshot address not bus-aligned
+0x41     bank invalid            The bank was not VALID at admission
+0x42     ECC uncorrectable       A codebook word of the job had an uncorrectable error
+0x51     alive                   The ring was poisoned by an alive reaction
+=======  ======================  ===============================================================
+
+Every fault code poisons exactly its own job: the job's record carries the code
+and no angles, and other jobs continue. When an object fails several checks,
+the code names the first in the order AXI error, CRC, data ID, length, counter.
+
+Registers
+---------
+
+Registers are 32 bits wide. An access to an undefined address, a write to a
+read-only register and each refused write named below complete with
+``pslverr``. A refused write changes nothing. Every access has at least one
+wait state. Reset values are given in hexadecimal. RW1C bits are cleared by
+writing one, and a new event in the same cycle as the clear leaves the bit set.
+
+Global
+~~~~~~
+
+=======  ===============  ======  ============  ==============================================================
+Offset   Name             Access  Reset         Fields
+=======  ===============  ======  ============  ==============================================================
+0x000    ID               RO      48440100      Block identification
+0x004    BUILD            RO      build         [7:0] Nmax, [15:8] Kb max, [19:16] K max, [23:20] banks, [27:24] staging slots, [28] 256-bit bus
+0x008    BUILD2           RO      build         [15:0] codewords per bank, [23:16] L max, [31:24] V max
+0x010    CTRL             RW      0             [0] ENABLE admission. [1] ENG_RESET: write 1 to start an engine reset, reads 1 until it ends
+0x014    STATUS           RO      9             [0] IN_SERVICE, [1] SAFE, [2] RESET_BUSY, [3] IDLE
+0x018    CREDIT           RW      4             [3:0] admission credit (0 refused), [31:16] fetch delay in cycles
+0x01C    RANK_FRAC        RW      100           [15:0] rank fraction (unsigned 0.16)
+0x020    RANK_FLOOR       RW      40            [19:0] absolute floor on r_kk
+0x024    WATCHDOG         RW      10000         [23:0] stage watchdog bound in cycles
+0x028    RETRY            RW      3             [3:0] record write retries
+0x02C    SKIP_LIMIT       RW      10            [7:0] skip count limit
+0x040    BANK_STATUS      RO      0             Bits [2b+1:2b] state of bank b: 0 INVALID, 1 LOADING, 2 VALID
+0x044    CB_ADDR_LO       RW      0             Codebook load object address, bits 31:0 (bits below the bus width read 0)
+0x048    CB_ADDR_HI       RW      0             [7:0] address bits 39:32
+0x04C    CB_CMD           RW      0             Write [1:0] bank with [31] START. Reads [1:0] last bank, [30] BUSY
+=======  ===============  ======  ============  ==============================================================
+
+STATUS.IDLE is set when no admitted job is waiting for its record completion
+and no codebook load is queued or running. CB_CMD with START is refused while
+BUSY or for a bank at or above the build's bank count.
+
+Streams
+~~~~~~~
+
+Each inbound stream has three registers at ``0x100 + 0x10 * s``.
+
+=======  ===========  ======  ========  ===================================================================
+Offset   Name         Access  Reset     Fields
+=======  ===========  ======  ========  ===================================================================
++0x0     DATA_ID      RW      0         Expected data ID of the stream's objects
++0x4     CTRL         RW      101       [7:0] gap window, [8] counter check enable (reset 0 for stream 9), [31] RESYNC: write 1 to forget the reference
++0x8     STATUS       RO      0         [15:0] reference counter, [23:16] skip count, [24] reference valid
+=======  ===========  ======  ========  ===================================================================
+
+==========  ===============================  ========
+Stream s    Objects                          AXI ID
+==========  ===============================  ========
+0 to 3      Descriptors of ring s            s
+4 to 7      Snapshot blocks of ring s - 4    s
+8           Codebook loads                   8
+9           Self-test snapshot block         9
+==========  ===============================  ========
+
+Rings
+~~~~~
+
+Each ring has its registers at ``0x200 + 0x40 * r``.
+
+=======  ===============  ======  ======  =====================================================================
+Offset   Name             Access  Reset   Fields
+=======  ===============  ======  ======  =====================================================================
++0x00    RING_CTRL        RW      0       [0] ENABLE, [6:4] PRIORITY (7 highest). Setting ENABLE clears STOPPED
++0x04    DESC_BASE_LO     RW      0       Descriptor ring address, bits 31:6 (bits 5:0 read 0)
++0x08    DESC_BASE_HI     RW      0       [7:0] address bits 39:32
++0x0C    RING_SIZE        RW      4       [3:0] log2 of the entry count, 1 to 15. Written only while disabled
++0x10    DESC_PROD        RW      0       [15:0] producer index
++0x14    DESC_CONS        RW      0       [15:0] index of the next descriptor to admit. Written only while disabled
++0x18    CPL_BASE_LO      RW      0       Completion ring address, bits 31:6 (bits 5:0 read 0)
++0x1C    CPL_BASE_HI      RW      0       [7:0] address bits 39:32
++0x20    CPL_HOST_CONS    RW      0       [15:0] the host's consumer index of the completion ring
++0x24    CPL_PROD         RO      0       [15:0] completion index
++0x28    REC_DATA_ID      RW      0       Data ID of the ring's records
++0x2C    REC_COUNTER      RW      0       [15:0] counter of the ring's next record. Written only while disabled
++0x30    RING_STATUS      RO      4       [0] ENABLE, [1] STOPPED, [2] IDLE, [7:4] prefetched descriptors
+=======  ===============  ======  ======  =====================================================================
+
+Indices run modulo 2^16. Descriptor i is read from ``DESC_BASE + 64 * (i mod
+size)`` and its record is written to ``CPL_BASE + 64 * (i mod size)`` with
+ring index i, where size is ``2^RING_SIZE`` for both rings. A write to
+DESC_CONS also sets CPL_PROD to the same value.
+
+Safety
+~~~~~~
+
+=======  ===============  ======  ==========  =====================================================================
+Offset   Name             Access  Reset       Fields
+=======  ===============  ======  ==========  =====================================================================
+0x400    FAULT_STATUS     RW1C    0           [19:0] sticky status, one bit per fault source
+0x404    FAULT_ENABLE     RW      FFFFF       [19:0] source enable
+0x408    FAULT_CLASS0     RW      55455555    Bits [2i+1:2i] reaction class of source i, i = 0 to 15
+0x40C    FAULT_CLASS1     RW      55          Bits [2i+1:2i] reaction class of source 16 + i
+0x410    FAULT_FIRST      RO      0           [4:0] first source, [11:8] stream of the first E2E fault, [31] valid
+0x414    IRQ_STATUS       RW1C    0           [3:0] ring done, [8] error
+0x418    IRQ_ENABLE       RW      0           [3:0] done enables, [8] error enable
+0x41C    POISON_RINGS     RW      0           Bits [4s+3:4s] rings poisoned while alive source s has a fault
+0x420    OWN_ALIVE        RW      3E8         [23:0] period of the own alive counter in cycles (0 refused)
+0x424    SAFE_STATUS      RO      0           [0] safe state, [1] own counter held by a watchdog hang
+=======  ===============  ======  ==========  =====================================================================
+
+Each alive source s has four registers at ``0x440 + 0x10 * s``.
+
+=======  ===============  ======  ========  =====================================================================
+Offset   Name             Access  Reset     Fields
+=======  ===============  ======  ========  =====================================================================
++0x0     ALIVE_CTRL       RW      100       [0] enable, [15:8] expected increment
++0x4     WIN_MIN          RW      0         [23:0] minimum strobe interval in cycles
++0x8     WIN_MAX          RW      FFFFFF    [23:0] maximum strobe interval in cycles
++0xC     ALIVE_STATUS     RW1C    0         [0] stall, [1] jump, [2] early, [3] expiry
+=======  ===============  ======  ========  =====================================================================
+
+Fault sources:
+
+======  =======================  ======  =======================  ======  ========================
+Bit     Source                   Bit     Source                   Bit     Source
+======  =======================  ======  =======================  ======  ========================
+0       E2E CRC                  7       record retries out       14      alive early
+1       E2E counter              8       stray AXI beat           15      alive expiry
+2       E2E data ID              9       codebook load failed     16      stage watchdog
+3       E2E length               10      ECC corrected            17      configuration reject
+4       E2E resync               11      ECC uncorrectable        18      self-test mismatch
+5       AXI read error           12      alive stall              19      self-test skipped
+6       AXI write error          13      alive jump
+======  =======================  ======  =======================  ======  ========================
+
+Sources 18 and 19 belong to the self-test, which is not built yet, and never
+fire. Reaction classes are 0 (status and interrupt), 1 (fault pair) and 2
+(fault pair and safe state). Class 3 acts as class 2. FAULT_FIRST is cleared
+when FAULT_STATUS becomes all zero.
+
+Calibration
+~~~~~~~~~~~
+
+Coefficient v of set c is at ``0x800 + 0x100 * c + 4 * v`` for v below Vmax,
+reset 0x00004000: the real part in bits 15:0 and the imaginary part in bits
+31:16, both signed with 14 fraction bits. Other addresses from 0x800 to 0x9FF
+are undefined. A write to a set that an admitted job uses is refused.
+
+Operation
+---------
+
+Rings and admission
+~~~~~~~~~~~~~~~~~~~
+
+The host writes descriptors, then DESC_PROD. While a ring is enabled, the
+engine prefetches up to two descriptors in index order, and only those before
+DESC_PROD. A descriptor that fails its end-to-end check, or whose read fails,
+still becomes a job with its ring index and a fault code, so the ring advances
+and no descriptor is lost.
+
+A ring is a candidate for admission when its next descriptor has been checked,
+the ring is enabled and not stopped, and its completion ring has room:
+``(index - CPL_HOST_CONS) mod 2^16 < size``. Admission also needs
+CTRL.ENABLE, no safe state, no engine reset, a free admission credit, the
+fetch delay elapsed and, for a job that will run, a free staging slot. The
+engine arbitrates only among candidates that meet all their conditions, so a
+ring that is full or waiting never blocks another. The highest PRIORITY wins,
+and rings of equal priority take turns in round-robin order.
+
+A descriptor that passed its checks is then validated. The first failing rule
+gives the fault code: alive poisoning of the ring (0x51), a field outside the
+build (0x35: N from 1 to Nmax, Kb from 1 to Kb max, K from 1 to K max, L from
+1 to L max, V from 1 to V max, S at least 1, cw_count from 1 to the codewords
+per bank, bank below the bank count), Kb above N (0x31), V x L above the
+staging slot capacity (0x32), L x S above 256 (0x33), S above V - N + 1
+(0x34), a snapshot address that is not bus-aligned (0x36), a bank that is not
+VALID (0x41). A job rejected for its configuration (0x3x) also raises the
+configuration reject source.
+
+Admission credit
+~~~~~~~~~~~~~~~~
+
+Every admitted job takes one credit, which it returns when it enters the match
+engine. The credit therefore limits the jobs between the start of their
+snapshot fetch and the start of their match pass. With the match engine
+saturated, a job starts its fetch 512 x C cycles before its match pass in the
+large build. Its front end needs up to about 464 cycles until the last
+snapshot beat (400 cycles of read latency and 65 beats) and about 1,300 cycles
+after it, so throughput needs 512 x C of at least about 1,764, which is C of at
+least 4. The latency from the last snapshot beat is about 512 x C - 164 at
+100-cycle reads plus 910 cycles of match, peak search and record, which is
+about 2,790 at C = 4 and 3,300 at C = 5. The reset value of CREDIT is
+therefore 4. The fetch delay makes admission wait the given number of cycles
+after each credit returns.
+
+Records and completion
+~~~~~~~~~~~~~~~~~~~~~~
+
+Records leave in admission order, which is ring order within every ring. A
+record write whose response is SLVERR or DECERR is written again, up to RETRY
+times. Later records of the same ring may be written before the retry.
+CPL_PROD advances in index order over records whose write completed OKAY, and
+a done interrupt status bit of the ring is set whenever it advances. When the
+retries of a record run out, the ring stops: RING_STATUS.STOPPED is set,
+ENABLE is cleared, the record retries source fires, and no later record of that
+ring is written until the host recovers the ring.
+
+Stream checks
+~~~~~~~~~~~~~
+
+The engine keeps, for every stream, a reference counter, a reference-valid
+flag and a skip count. For an object with counter c, let d = (c - reference)
+mod 2^16 and lim = window + skip. The counter check passes when d is between 1
+and lim. An object commits only when every check passes. A commit sets the
+reference to c and clears the skip count. A failed object adds one to the skip
+count. An object that fails only its counter check with d between lim + 1 and
+2^15 - 1 still moves the reference to c and clears the skip count, so a
+forward jump costs one job and never locks the stream. A repeat (d = 0) and an
+older counter (d of 2^15 or more) never move the reference.
+
+Every job that is poisoned at admission never reads its snapshot block. Its
+ring's snapshot stream counts it, and the next snapshot read of that ring adds
+the count to the skip count just before its own counter check. A commit of an
+earlier object in flight therefore cannot erase it.
+
+The first object after reset, an engine reset or a RESYNC passes the counter
+check with any counter. A skip count that reaches SKIP_LIMIT raises the resync
+fault source and stays at the limit until a commit or a RESYNC. The counter
+check of a stream can be disabled, and is disabled at reset for the self-test
+stream, whose object is read again at every interval.
+
+An ID, length or counter fault is signalled on the object's header beat. A CRC
+fault is signalled after its last beat. In every case the fault pair leaves
+idle within 32 cycles of the offending beat when the source's class is 1 or 2.
+
+Codebook banks
+~~~~~~~~~~~~~~
+
+A bank is INVALID, LOADING or VALID, and INVALID after reset. CB_CMD with
+START makes the bank INVALID at once, so no new job can select it, and queues
+the load. The load waits until no admitted job still uses the bank, then the
+bank is LOADING while its object is read. It ends VALID when the object passes
+every check, and INVALID otherwise, with the codebook load source raised. A
+job never mixes banks, because its bank is fixed at admission and cannot be
+reloaded while the job holds it.
+
+Datapath
+~~~~~~~~
+
+These rules define the arithmetic that the reference model follows.
+
+Calibration. Each sample x of virtual channel v is multiplied by coefficient v
+of the job's set: ``y_re = (x_re c_re - x_im c_im + 2^13) >> 14`` and likewise
+for the imaginary part, with an arithmetic shift.
+
+Block exponent. With m the largest ``|y_re|`` or ``|y_im|`` of the block, the
+exponent e is the smallest integer from -8 to 3 with ``m * 2^-e <= 32767``.
+Each sample is scaled by ``2^-e`` (a right shift rounds to nearest) and
+saturated to plus or minus 32767. The record reports e.
+
+Smoothing. For every snapshot l and every subarray s from 0 to S - 1, the
+vector of channels s to s + N - 1 enters the covariance.
+
+Basis. The covariance R is accumulated over all L x S vectors. With
+forward-backward averaging enabled the basis is ``B[i][k] = (R[i][k] +
+conj(R[N-1-i][N-1-k])) / 2`` for k below Kb, otherwise ``B[i][k] = R[i][k]``.
+B is scaled by a power of two so that its largest real or imaginary part lies
+in [2^15, 2^16), which does not change Q.
+
+Orthonormalization. Q and R come from the complex Givens QR of B, with every
+r_kk real and non-negative. Column k is kept when r_kk is at least RANK_FLOOR
+(in units of the scaled B), and its row of Q^H is zero otherwise. The rank is
+the number of columns with r_kk at least RANK_FLOOR and at least RANK_FRAC
+times the largest r_jj. The record's low-rank flag is set when the rank is
+below Kb, and a job of rank zero reports no peaks.
+
+Scores. Codeword c is scored by the squared norm of Q^H a over the kept rows.
+The score is a 32-bit unsigned integer that saturates, and only its order
+matters to the peak rules.
+
+Peaks. The threshold is ``(max * thr_frac) >> 16``. A peak is a local maximum
+whose score is at or above the threshold. A run of equal scores (a plateau)
+counts as one peak only when both its outer neighbours are lower, and a
+neighbour outside the scored range counts as lower. A plateau is reported at
+its centre, the lower middle for an even width. The K largest peaks are kept,
+the lower index winning a tie. A single-point peak gets the offset
+``d = (s[i-1] - s[i+1]) / (2 (s[i-1] - 2 s[i] + s[i+1]))`` clamped to plus or
+minus 0.5. A plateau gets offset 0 for an odd width and +0.5 for an even
+width. A peak reported at codeword 0 or ``cw_count - 1`` gets offset 0 and its
+edge flag.
+
+Safety
+~~~~~~
+
+Every fault source has an enable, a sticky status and a reaction class. The
+fault pair shows the fault code while any enabled status bit of class 1 or 2 is
+set, and returns to idle when those bits are cleared. A status bit of class 2
+puts the engine into the safe state. In the safe state the engine admits no
+job, issues no new AXI request, lets outstanding transactions finish and
+writes no more records. Only ``rst_ni`` and the engine reset leave it. The
+stage watchdogs are held cleared in the safe state.
+
+A stage watchdog fires when a stage holds a job for WATCHDOG cycles without
+progress. It raises the stage watchdog source and stops the own alive
+counter. The own alive counter otherwise counts in every state, the safe state
+included, stepping by one every OWN_ALIVE cycles.
+
+Alive monitoring
+~~~~~~~~~~~~~~~~
+
+For each enabled source, the first strobe after enable or after a fault arms
+the monitor without a check. Each later strobe comes k cycles after the
+previous one (k = 1 for consecutive cycles). It is a stall when the counter
+repeats, a jump when it differs from the previous value plus the increment
+(modulo 256), and early when k is below WIN_MIN. A strobe at k = WIN_MAX
+passes. When no strobe has come by k = WIN_MAX + 1, an expiry is raised in that
+cycle. A fault sets the source's ALIVE_STATUS bit and raises its fault source,
+and the monitor re-arms at the next strobe. While a source has any
+ALIVE_STATUS bit set, jobs of the rings in its POISON_RINGS field are poisoned
+at admission.
+
+Interrupts
+~~~~~~~~~~
+
+``irq_done_o`` is high while any IRQ_STATUS done bit is set with its enable.
+``irq_error_o`` is high while IRQ_STATUS.error is set with its enable. The
+error bit is set by every event of an enabled fault source, whatever its
+class.
+
+Resets
+------
+
+``rst_ni`` resets the whole block. While it is asserted, and until its
+synchronized release two cycles later, every output is idle, ``pready`` and
+every AXI valid and ready are low, and no transfer is accepted. Every register
+returns to its reset value, so the host programs the block again. Because AXI4
+has no write ID on W and a stale R or B beat would be taken for a new
+transaction, the integration must reset the block's path through the AXI
+fabric with ``rst_ni``. R or B beats with no outstanding transaction are
+dropped and raise the stray AXI beat source.
+
+The engine reset is started by CTRL.ENG_RESET and needs no help from the
+fabric. It stops admission and new requests, completes every open W burst,
+takes the R and B beats of every outstanding transaction, and then clears the
+pipeline, the stream state (reference, skip count), ring positions (DESC_CONS,
+CPL_PROD, prefetched descriptors), ring ENABLE and STOPPED bits, queued
+codebook loads and the safe state. Every other register keeps its value, and
+VALID banks stay VALID. The APB port stays usable throughout. STATUS.IN_SERVICE
+is low from the write until the engine is back in service, and an APB access in
+the first cycle after that completes normally.
+
+Recovery
+~~~~~~~~
+
+After either reset, for each ring the host scans its completion ring forward
+from its own consumer index and expected record counter and stops at the
+first slot whose record fails its CRC or counter check. It sets DESC_CONS and
+REC_COUNTER to that slot's index and expected counter, resyncs the ring's
+streams, and re-enables the ring. Jobs from that slot on run again, and a
+record that had already been written is written again bit for bit, because it
+gets the same counter. No record is lost or duplicated.
+
+Contention
+----------
+
+================================================  ====================================================================
+Requests that meet                                Outcome
+================================================  ====================================================================
+RW1C write and a new event on the same bit        The bit stays set
+Two fault events in one cycle                     Both status bits are set. FAULT_FIRST takes the lower source number
+DESC_PROD write and a descriptor prefetch         The prefetch uses the old value and sees the new one one cycle later
+Codebook load and a bank in use                   The bank is INVALID at once and loads when its last job leaves
+Calibration write and a job using that set        The write is refused with pslverr
+Self-test and ring admission                      Not built yet. The self-test will outrank the rings when its bank is VALID
+Record retry and later records of the ring        Later records may be written first. CPL_PROD waits for the retried one
+Engine reset and a record write in flight         The write completes on the bus. Its ring position is cleared
+RESYNC and an object of that stream in flight     The object is checked against the state after the resync
+Two rings of equal priority                       Round-robin, starting after the ring admitted last
+================================================  ====================================================================

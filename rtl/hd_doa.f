@@ -1,0 +1,18 @@
+rtl/pkg/hd_pkg.sv
+rtl/pkg/hd_reg_pkg.sv
+rtl/common/hd_rst_sync.sv
+rtl/common/hd_fifo.sv
+rtl/common/hd_ram_sp.sv
+rtl/common/hd_ram_1r1w.sv
+rtl/jobs/hd_jobs.sv
+rtl/axi/hd_axi.sv
+rtl/e2e/hd_e2e.sv
+rtl/cond/hd_cond.sv
+rtl/cov/hd_cov.sv
+rtl/qr/hd_qr.sv
+rtl/cb/hd_cb.sv
+rtl/match/hd_match.sv
+rtl/peak/hd_peak.sv
+rtl/safety/hd_safety.sv
+rtl/alive/hd_alive.sv
+rtl/top/hd_doa.sv
