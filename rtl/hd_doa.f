@@ -4,6 +4,7 @@ rtl/common/hd_rst_sync.sv
 rtl/common/hd_fifo.sv
 rtl/common/hd_ram_sp.sv
 rtl/common/hd_ram_1r1w.sv
+rtl/common/hd_divider.sv
 rtl/jobs/hd_jobs.sv
 rtl/axi/hd_axi.sv
 rtl/e2e/hd_e2e.sv

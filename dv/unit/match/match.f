@@ -1,0 +1,4 @@
+rtl/pkg/hd_pkg.sv
+rtl/common/hd_fifo.sv
+rtl/match/hd_match.sv
+dv/unit/match/tb_match.sv

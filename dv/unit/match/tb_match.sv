@@ -1,0 +1,397 @@
+module tb_match;
+  import hd_pkg::*;
+
+  parameter bit Small = 1'b0;
+  localparam hd_cfg_t Cfg = Small ? HdCfgSmall : HdCfgLarge;
+  localparam int unsigned WordsPerCw = Cfg.NumCh / Cfg.MatchElems;
+  localparam int unsigned BankWords = Cfg.BankCodewords * WordsPerCw;
+  localparam int unsigned BankAddrW = $clog2(BankWords);
+  localparam int unsigned WatchdogCycles = 200_000;
+
+  class job_case;
+    int unsigned tag;
+    int unsigned num_ch;
+    int unsigned num_basis;
+    int unsigned cw_count;
+    int unsigned bank;
+    int unsigned fault;
+    int unsigned bank_held;
+    int ecc_read;
+    int unsigned phase;
+    int unsigned beats;
+    int unsigned expected_fault;
+    hd_cplx20_t [Cfg.NumCh-1:0] rows[$];
+    bit row_valid[$];
+    longint unsigned scores[$];
+
+    function hd_job_t token();
+      hd_job_t job;
+      job = '0;
+      job.tag = tag;
+      job.num_ch = 5'(num_ch);
+      job.num_basis = 4'(num_basis);
+      job.cw_count = 9'(cw_count);
+      job.bank = 2'(bank);
+      job.fault = 8'(fault);
+      job.bank_held = bank_held[0];
+      return job;
+    endfunction
+
+    function int unsigned reads();
+      if (fault != 0) return 0;
+      return cw_count * ((num_ch + Cfg.MatchElems - 1) / Cfg.MatchElems);
+    endfunction
+  endclass
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic clear;
+
+  logic qh_valid;
+  logic qh_ready;
+  hd_job_t qh_job;
+  hd_cplx20_t [Cfg.NumCh-1:0] qh_row;
+  logic [QrW-1:0] qh_rdiag;
+  logic qh_row_valid;
+  logic qh_first;
+  logic qh_last;
+
+  logic cb_rd_en;
+  logic [1:0] cb_rd_bank;
+  logic [BankAddrW-1:0] cb_rd_addr;
+  logic [Cfg.AxiDataW-1:0] cb_rd_data;
+  logic cb_rd_uncorr;
+
+  logic score_valid;
+  logic score_ready;
+  hd_job_t score_job;
+  logic [ScoreW-1:0] score;
+  logic score_first;
+  logic score_last;
+
+  logic credit_return;
+  logic use_dec;
+  logic [1:0] use_dec_bank;
+  hd_stage_mon_t stage_mon;
+
+  always #1 clk = !clk;
+
+  hd_match #(
+    .Cfg(Cfg)
+  ) u_dut (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .clear_i        (clear),
+    .qh_valid_i     (qh_valid),
+    .qh_ready_o     (qh_ready),
+    .qh_job_i       (qh_job),
+    .qh_row_i       (qh_row),
+    .qh_rdiag_i     (qh_rdiag),
+    .qh_row_valid_i (qh_row_valid),
+    .qh_first_i     (qh_first),
+    .qh_last_i      (qh_last),
+    .cb_rd_en_o     (cb_rd_en),
+    .cb_rd_bank_o   (cb_rd_bank),
+    .cb_rd_addr_o   (cb_rd_addr),
+    .cb_rd_data_i   (cb_rd_data),
+    .cb_rd_uncorr_i (cb_rd_uncorr),
+    .score_valid_o  (score_valid),
+    .score_ready_i  (score_ready),
+    .score_job_o    (score_job),
+    .score_o        (score),
+    .score_first_o  (score_first),
+    .score_last_o   (score_last),
+    .credit_return_o(credit_return),
+    .use_dec_o      (use_dec),
+    .use_dec_bank_o (use_dec_bank),
+    .stage_mon_o    (stage_mon)
+  );
+
+  job_case jobs[$];
+  mailbox #(job_case) expected = new();
+  logic [Cfg.AxiDataW-1:0] cb_mem[Cfg.NumBanks * BankWords];
+  int unsigned errors = 0;
+  int unsigned jobs_done = 0;
+  int unsigned beat_index = 0;
+  int unsigned credits = 0;
+  int unsigned releases = 0;
+  int unsigned expected_releases = 0;
+  int unsigned current_phase = 0;
+  int unsigned phase_reads = 0;
+  int unsigned release_banks[$];
+  longint unsigned cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // case files
+  task automatic load_cases(string dir);
+    int fd;
+    int count;
+    int code;
+    $readmemh({dir, "/codebook.hex"}, cb_mem);
+    fd = $fopen({dir, "/jobs.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/jobs.txt", dir);
+    code = $fscanf(fd, "%d", count);
+    for (int n = 0; n < count; n++) begin
+      job_case job = new();
+      code = $fscanf(
+          fd,
+          "%d %d %d %d %d %d %d %d %d %d %d",
+          job.tag,
+          job.num_ch,
+          job.num_basis,
+          job.cw_count,
+          job.bank,
+          job.fault,
+          job.bank_held,
+          job.ecc_read,
+          job.phase,
+          job.beats,
+          job.expected_fault
+      );
+      for (int r = 0; r < job.beats; r++) begin
+        hd_cplx20_t [Cfg.NumCh-1:0] row;
+        int valid;
+        for (int c = 0; c < Cfg.NumCh; c++) begin
+          int re;
+          int im;
+          code = $fscanf(fd, "%d %d", re, im);
+          row[c].re = QrW'(re);
+          row[c].im = QrW'(im);
+        end
+        code = $fscanf(fd, "%d", valid);
+        job.rows.push_back(row);
+        job.row_valid.push_back(valid != 0);
+      end
+      for (int c = 0; c < ((job.fault != 0) ? 1 : job.cw_count); c++) begin
+        longint unsigned value;
+        code = $fscanf(fd, "%d", value);
+        job.scores.push_back(value);
+      end
+      if (code <= 0) $fatal(1, "jobs file ends early");
+      if (job.bank_held != 0) expected_releases++;
+      jobs.push_back(job);
+    end
+    $fclose(fd);
+  endtask
+
+  // codebook RAM model, data two cycles after the request
+  logic rd_en_q;
+  logic [1:0] rd_bank_q;
+  logic [BankAddrW-1:0] rd_addr_q;
+  logic rd_uncorr_q;
+  int unsigned read_count = 0;
+  int unsigned ecc_read_at = '1;
+
+  always @(posedge clk) begin
+    rd_en_q <= cb_rd_en;
+    rd_bank_q <= cb_rd_bank;
+    rd_addr_q <= cb_rd_addr;
+    rd_uncorr_q <= cb_rd_en && (read_count == ecc_read_at);
+    if (cb_rd_en) read_count <= read_count + 1;
+    if (rd_en_q) cb_rd_data <= cb_mem[int'(rd_bank_q)*BankWords+int'(rd_addr_q)];
+    else cb_rd_data <= 'x;
+    cb_rd_uncorr <= rd_en_q && rd_uncorr_q;
+  end
+
+  // Q^H rows, sent ahead of the engine as the ping-pong buffer allows
+  task automatic send_rows(job_case job);
+    for (int r = 0; r < job.beats; r++) begin
+      if (job.phase == 2) repeat ($urandom_range(3, 0)) @(negedge clk);
+      qh_valid = 1'b1;
+      qh_job = job.token();
+      qh_row = job.rows[r];
+      qh_rdiag = '0;
+      qh_row_valid = job.row_valid[r];
+      qh_first = (r == 0);
+      qh_last = (r == job.beats - 1);
+      while (!qh_ready) @(negedge clk);
+      @(negedge clk);
+      qh_valid = 1'b0;
+    end
+  endtask
+
+  // score back-pressure outside the throughput phase, and the checker
+  always @(negedge clk) begin
+    score_ready = (current_phase == 0) || ($urandom_range(3, 0) != 0);
+    if (rst_n && score_valid && score_ready) check_beat();
+    if (rst_n && credit_return) credits++;
+    if (rst_n && use_dec) begin
+      int unsigned bank;
+      releases++;
+      if (release_banks.size() == 0) begin
+        $error("use_dec with no held bank outstanding");
+        errors++;
+      end else begin
+        bank = release_banks.pop_front();
+        if (use_dec_bank != 2'(bank)) begin
+          $error("use_dec for bank %0d, expected %0d", use_dec_bank, bank);
+          errors++;
+        end
+      end
+    end
+  end
+
+  job_case active;
+
+  function automatic void check_beat();
+    if (active == null) begin
+      if (!expected.try_get(active)) begin
+        $error("score with no job outstanding");
+        errors++;
+        return;
+      end
+      beat_index = 0;
+    end
+    if (score_job.tag != active.tag) begin
+      $error("job %0d: beat carries tag %0d", active.tag, score_job.tag);
+      errors++;
+    end
+    if (beat_index >= active.scores.size()) begin
+      $error("job %0d: extra score beat", active.tag);
+      errors++;
+    end else begin
+      if (score != ScoreW'(active.scores[beat_index])) begin
+        $error("job %0d codeword %0d: score %0d, expected %0d", active.tag, beat_index, score,
+               active.scores[beat_index]);
+        errors++;
+      end
+      if (score_first != (beat_index == 0) ||
+          score_last != (beat_index == active.scores.size() - 1)) begin
+        $error("job %0d codeword %0d: first %0b last %0b", active.tag, beat_index, score_first,
+               score_last);
+        errors++;
+      end
+    end
+    if (score_last) begin
+      if (int'(score_job.fault) != active.expected_fault) begin
+        $error("job %0d: fault %02x, expected %02x", active.tag, score_job.fault,
+               active.expected_fault);
+        errors++;
+      end
+      if (active.bank_held != 0) release_banks.push_back(active.bank);
+      active = null;
+      jobs_done++;
+    end else begin
+      beat_index++;
+    end
+  endfunction
+
+  // watchdog
+  always @(posedge clk) begin
+    if (cycle > WatchdogCycles) $fatal(1, "watchdog: %0d of %0d jobs", jobs_done, jobs.size());
+  end
+
+  initial begin
+    string dir;
+    int unsigned seed;
+    int unsigned reads_before;
+    if (!$value$plusargs("cases=%s", dir)) dir = ".";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    process::self().srandom(seed);
+    load_cases(dir);
+
+    // the injected uncorrectable word
+    reads_before = 0;
+    foreach (jobs[n]) begin
+      if (jobs[n].ecc_read >= 0) ecc_read_at = reads_before + jobs[n].ecc_read;
+      reads_before += jobs[n].reads();
+    end
+
+    clear = 1'b0;
+    qh_valid = 1'b0;
+    qh_job = '0;
+    qh_row = '0;
+    qh_rdiag = '0;
+    qh_row_valid = 1'b0;
+    qh_first = 1'b0;
+    qh_last = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    foreach (jobs[n]) if (jobs[n].phase == 0) phase_reads += jobs[n].reads();
+
+    foreach (jobs[n]) begin
+      current_phase = jobs[n].phase;
+      void'(expected.try_put(jobs[n]));
+      send_rows(jobs[n]);
+    end
+
+    while (jobs_done < jobs.size()) @(negedge clk);
+    repeat (30) @(negedge clk);
+
+    if (credits != jobs.size()) begin
+      $error("%0d credits returned for %0d jobs", credits, jobs.size());
+      errors++;
+    end
+    if (releases != expected_releases) begin
+      $error("%0d bank releases, expected %0d", releases, expected_releases);
+      errors++;
+    end
+    if (stage_mon.busy) begin
+      $error("stage still busy after the last score");
+      errors++;
+    end
+
+    // engine clear and reset while a job is scored, then a job right after each
+    for (int kind = 0; kind < 2; kind++) begin
+      int unsigned done_before;
+      job_case again;
+      again = jobs[1];
+      current_phase = 1;
+      void'(expected.try_put(jobs[0]));
+      send_rows(jobs[0]);
+      repeat (150) @(negedge clk);
+      if (kind == 0) begin
+        clear = 1'b1;
+        @(negedge clk);
+        clear = 1'b0;
+      end else begin
+        rst_n = 1'b0;
+        repeat (3) @(negedge clk);
+        rst_n = 1'b1;
+      end
+      active = null;
+      release_banks.delete();
+      while (expected.try_get(
+          again
+      )) begin
+      end
+      again = jobs[1];
+      if (score_valid || !qh_ready || stage_mon.busy || credit_return || use_dec) begin
+        $error("%s left the stage holding work", (kind == 0) ? "clear" : "reset");
+        errors++;
+      end
+      done_before = jobs_done;
+      void'(expected.try_put(again));
+      send_rows(again);
+      while (jobs_done == done_before) @(negedge clk);
+    end
+    repeat (30) @(negedge clk);
+    $display("tb_match: %0d jobs, %0d reads, %0d reads in the throughput phase", jobs.size(),
+             read_count, phase_reads);
+    if (errors != 0) $fatal(1, "tb_match: %0d errors", errors);
+    $display("tb_match: PASS");
+    $finish;
+  end
+
+  // no idle cycle from the first to the last read of the throughput phase, which runs first
+  longint unsigned phase_start = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && cb_rd_en && (read_count < phase_reads)) begin
+      if (read_count == 0) phase_start = cycle;
+      if (read_count == phase_reads - 1) begin
+        if (cycle - phase_start + 1 != longint'(phase_reads)) begin
+          $error("throughput phase: %0d reads took %0d cycles", phase_reads,
+                 cycle - phase_start + 1);
+          errors++;
+        end else begin
+          $display("tb_match: %0d reads in as many cycles", phase_reads);
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,623 @@
+module hd_match
+  import hd_pkg::*;
+#(
+  parameter hd_cfg_t Cfg = HdCfgLarge,
+  localparam int unsigned WordsPerCw = Cfg.NumCh / Cfg.MatchElems,
+  localparam int unsigned BankWords = Cfg.BankCodewords * WordsPerCw,
+  localparam int unsigned BankAddrW = $clog2(BankWords)
+) (
+  input logic clk_i,
+  input logic rst_ni,
+  input logic clear_i,
+
+  // rows of Q^H
+  input logic qh_valid_i,
+  output logic qh_ready_o,
+  input hd_job_t qh_job_i,
+  input hd_cplx20_t [Cfg.NumCh-1:0] qh_row_i,
+  // verilator lint_off UNUSEDSIGNAL
+  // scoring needs only the row valid flag, which already carries the floor decision on r_kk
+  input logic [QrW-1:0] qh_rdiag_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input logic qh_row_valid_i,
+  input logic qh_first_i,
+  input logic qh_last_i,
+
+  // codebook read port
+  output logic cb_rd_en_o,
+  output logic [1:0] cb_rd_bank_o,
+  output logic [BankAddrW-1:0] cb_rd_addr_o,
+  input logic [Cfg.AxiDataW-1:0] cb_rd_data_i,
+  input logic cb_rd_uncorr_i,
+
+  // scores
+  output logic score_valid_o,
+  input logic score_ready_i,
+  output hd_job_t score_job_o,
+  output logic [ScoreW-1:0] score_o,
+  output logic score_first_o,
+  output logic score_last_o,
+
+  // credit and bank release
+  output logic credit_return_o,
+  output logic use_dec_o,
+  output logic [1:0] use_dec_bank_o,
+
+  output hd_stage_mon_t stage_mon_o
+);
+
+  localparam int unsigned Rows = Cfg.MatchRows;
+  localparam int unsigned Elems = Cfg.MatchElems;
+  localparam int unsigned RowIdxW = $clog2(Rows);
+  localparam int unsigned RowCountW = RowIdxW + 1;
+  localparam int unsigned WordIdxW = (WordsPerCw > 1) ? $clog2(WordsPerCw) : 1;
+  localparam int unsigned CwIdxW = $clog2(Cfg.BankCodewords);
+  localparam int unsigned ChW = 5;
+
+  // arithmetic widths
+  localparam int unsigned ProdW = QrW + SampleW;
+  localparam int unsigned CplxW = ProdW + 1;
+  localparam int unsigned LaneLevels = $clog2(Elems);
+  localparam int unsigned SumW = CplxW + LaneLevels;
+  localparam int unsigned AccW = SumW + $clog2(WordsPerCw);
+  localparam int unsigned AccShift = 12;
+  localparam int unsigned RoundW = 24;
+  localparam int unsigned SquareW = 2 * RoundW - 1;
+  localparam int unsigned TermW = SquareW - AccShift;
+  localparam int unsigned MagW = TermW + 1;
+  localparam int unsigned RowLevels = $clog2(Rows);
+  localparam int unsigned TotalW = MagW + RowLevels;
+
+  // pipeline stages after the request
+  localparam int unsigned StData = CbReadLatency;
+  localparam int unsigned StOperand = StData + 1;
+  localparam int unsigned StProduct = StOperand + 1;
+  localparam int unsigned StComplex = StProduct + 1;
+  localparam int unsigned StLaneSum = StComplex + LaneLevels;
+  localparam int unsigned StAccum = StLaneSum + 1;
+  localparam int unsigned StRound = StAccum + 1;
+  localparam int unsigned StSquare = StRound + 1;
+  localparam int unsigned StMag = StSquare + 1;
+  localparam int unsigned StTotal = StMag + RowLevels;
+
+  // Every score in flight holds a slot of the output FIFO from its request on, because the
+  // read pipeline cannot stall. The depth covers the latency at one codeword per cycle.
+  localparam int unsigned ScoreDepth = 32;
+  localparam int unsigned ReserveW = $clog2(ScoreDepth + 1);
+  localparam int unsigned TokenDepth = 4;
+
+  typedef struct packed {
+    logic valid;
+    logic nodata;
+    logic half;
+    logic [WordIdxW-1:0] word;
+    logic word_last;
+    logic cw_first;
+    logic cw_last;
+    logic ecc;
+    logic [Rows-1:0] rows;
+  } beat_t;
+
+  typedef struct packed {
+    logic [ScoreW-1:0] score;
+    logic first;
+    logic last;
+    logic ecc;
+  } score_entry_t;
+
+  typedef logic signed [SampleW-1:0] elem_t;
+
+  // Q buffer
+  logic [1:0] full_q;
+  logic [1:0] spent_q;
+  logic [1:0] full_set;
+  logic [1:0] release_half;
+  logic fill_half_q;
+  logic [RowCountW-1:0] fill_row_q;
+  logic fill_open_q;
+  logic [1:0][Rows-1:0] row_valid_q;
+  hd_job_t [1:0] half_job_q;
+  logic [1:0][WordIdxW-1:0] half_last_word_q;
+  logic [1:0][CwIdxW-1:0] half_last_cw_q;
+  logic [1:0] half_nodata_q;
+  logic [1:0][ChW-1:0] half_num_ch_q;
+  hd_cplx20_t [Cfg.NumCh-1:0] qbuf_q[2][Rows];
+
+  logic fill_fire;
+  logic [RowCountW-1:0] fill_row;
+  logic [ChW:0] job_words;
+  logic [WordIdxW-1:0] job_last_word;
+
+  assign qh_ready_o = !full_q[fill_half_q];
+  assign fill_fire  = qh_valid_i && qh_ready_o;
+  assign fill_row   = qh_first_i ? '0 : fill_row_q;
+
+  // words per codeword for the job's own N, at least one and at most a full codeword
+  always_comb begin
+    job_words = ({1'b0, qh_job_i.num_ch} + (ChW + 1)'(Elems - 1)) >> LaneLevels;
+    if (job_words == '0) job_last_word = '0;
+    else if (job_words > (ChW + 1)'(WordsPerCw)) job_last_word = WordIdxW'(WordsPerCw - 1);
+    else job_last_word = WordIdxW'(job_words - 1'b1);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_half_q      <= 1'b0;
+      fill_open_q      <= 1'b0;
+      fill_row_q       <= '0;
+      row_valid_q      <= '0;
+      half_job_q       <= '0;
+      half_last_word_q <= '0;
+      half_last_cw_q   <= '0;
+      half_nodata_q    <= '0;
+      half_num_ch_q    <= '0;
+    end else if (clear_i) begin
+      fill_half_q      <= 1'b0;
+      fill_open_q      <= 1'b0;
+      fill_row_q       <= '0;
+      row_valid_q      <= '0;
+      half_job_q       <= '0;
+      half_last_word_q <= '0;
+      half_last_cw_q   <= '0;
+      half_nodata_q    <= '0;
+      half_num_ch_q    <= '0;
+    end else if (fill_fire) begin
+      fill_row_q  <= fill_row + 1'b1;
+      fill_open_q <= !qh_last_i;
+      if (qh_first_i) row_valid_q[fill_half_q] <= '0;
+      if (fill_row < RowCountW'(Rows)) begin
+        row_valid_q[fill_half_q][RowIdxW'(fill_row)] <= qh_row_valid_i;
+      end
+      if (qh_last_i) begin
+        half_job_q[fill_half_q] <= qh_job_i;
+        half_last_word_q[fill_half_q] <= job_last_word;
+        half_last_cw_q[fill_half_q] <= CwIdxW'(qh_job_i.cw_count - 1'b1);
+        half_nodata_q[fill_half_q] <= (qh_job_i.fault != FaultNone) || (qh_job_i.cw_count == '0);
+        half_num_ch_q[fill_half_q] <= qh_job_i.num_ch;
+        fill_half_q <= !fill_half_q;
+      end
+    end
+  end
+
+  // row storage, data only
+  always_ff @(posedge clk_i) begin
+    if (fill_fire && (fill_row < RowCountW'(Rows))) begin
+      qbuf_q[fill_half_q][RowIdxW'(fill_row)] <= qh_row_i;
+    end
+  end
+
+  always_comb begin
+    full_set = '0;
+    if (fill_fire && qh_last_i) full_set[fill_half_q] = 1'b1;
+  end
+
+  // request sequencing, one word per cycle across job boundaries
+  logic score_half_q;
+  logic started_q;
+  logic [CwIdxW-1:0] cw_q;
+  logic [WordIdxW-1:0] word_q;
+  logic [ReserveW-1:0] reserve_q;
+
+  logic half_ready;
+  logic token_ready;
+  logic issue_fire;
+  logic issue_nodata;
+  logic issue_word_last;
+  logic issue_job_last;
+  beat_t issue_beat;
+  logic score_fire;
+  logic score_pushed;
+
+  assign half_ready = full_q[score_half_q] && !spent_q[score_half_q];
+  assign issue_fire = half_ready && (reserve_q < ReserveW'(ScoreDepth)) &&
+      (started_q || token_ready);
+  assign issue_nodata = half_nodata_q[score_half_q];
+  assign issue_word_last = issue_nodata || (word_q == half_last_word_q[score_half_q]);
+  assign issue_job_last = issue_nodata ||
+      (issue_word_last && (cw_q == half_last_cw_q[score_half_q]));
+
+  always_comb begin
+    issue_beat = '0;
+    issue_beat.valid = issue_fire;
+    issue_beat.nodata = issue_nodata;
+    issue_beat.half = score_half_q;
+    issue_beat.word = word_q;
+    issue_beat.word_last = issue_word_last;
+    issue_beat.cw_first = issue_nodata || (cw_q == '0);
+    issue_beat.cw_last = issue_job_last;
+  end
+
+  assign cb_rd_en_o   = issue_fire && !issue_nodata;
+  assign cb_rd_bank_o = half_job_q[score_half_q].bank;
+  assign cb_rd_addr_o = BankAddrW'(cw_q) * BankAddrW'(WordsPerCw) + BankAddrW'(word_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      score_half_q <= 1'b0;
+      started_q    <= 1'b0;
+      cw_q         <= '0;
+      word_q       <= '0;
+      reserve_q    <= '0;
+    end else if (clear_i) begin
+      score_half_q <= 1'b0;
+      started_q    <= 1'b0;
+      cw_q         <= '0;
+      word_q       <= '0;
+      reserve_q    <= '0;
+    end else begin
+      if (issue_fire) begin
+        if (issue_job_last) begin
+          score_half_q <= !score_half_q;
+          started_q <= 1'b0;
+          cw_q <= '0;
+          word_q <= '0;
+        end else if (issue_word_last) begin
+          started_q <= 1'b1;
+          cw_q <= cw_q + 1'b1;
+          word_q <= '0;
+        end else begin
+          started_q <= 1'b1;
+          word_q <= word_q + 1'b1;
+        end
+      end
+      reserve_q <= reserve_q + ReserveW'(issue_fire && issue_word_last) - ReserveW'(score_fire);
+    end
+  end
+
+  // half ownership, released once the operands of its last word are taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_q  <= '0;
+      spent_q <= '0;
+    end else if (clear_i) begin
+      full_q  <= '0;
+      spent_q <= '0;
+    end else begin
+      full_q  <= (full_q & ~release_half) | full_set;
+      spent_q <= spent_q & ~release_half;
+      if (issue_fire && issue_job_last) spent_q[score_half_q] <= 1'b1;
+    end
+  end
+
+  // beat control through the pipeline
+  beat_t [StTotal:1] ctrl_q;
+  logic ecc_q;
+  logic ecc_now;
+  logic data_valid;
+  logic data_nodata;
+  logic data_half;
+  logic [WordIdxW-1:0] data_word;
+
+  assign data_valid = ctrl_q[StData].valid;
+  assign data_nodata = ctrl_q[StData].nodata;
+  assign data_half = ctrl_q[StData].half;
+  assign data_word = ctrl_q[StData].word;
+  assign ecc_now = (cb_rd_uncorr_i && !data_nodata) ||
+      (ecc_q && !(ctrl_q[StData].cw_first && (data_word == '0)));
+
+  always_comb begin
+    release_half = '0;
+    if (data_valid && ctrl_q[StData].cw_last && ctrl_q[StData].word_last) begin
+      release_half[data_half] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_q <= '0;
+      ecc_q  <= 1'b0;
+    end else if (clear_i) begin
+      ctrl_q <= '0;
+      ecc_q  <= 1'b0;
+    end else begin
+      ctrl_q[1] <= issue_beat;
+      for (int s = 2; s <= StTotal; s++) ctrl_q[s] <= ctrl_q[s-1];
+      if (data_valid) begin
+        ecc_q <= ecc_now;
+        ctrl_q[StOperand].ecc <= ecc_now;
+        ctrl_q[StOperand].rows <= data_nodata ? '0 : row_valid_q[data_half];
+      end
+    end
+  end
+
+  // operands, elements past the job's N are zeroed
+  logic signed [QrW-1:0] qh_re_q[Rows][Elems];
+  logic signed [QrW-1:0] qh_im_q[Rows][Elems];
+  elem_t cw_re_q[Elems];
+  elem_t cw_im_q[Elems];
+
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < Elems; e++) begin
+      if ((ChW + 1)'(int'(data_word) * Elems + e) < {1'b0, half_num_ch_q[data_half]}) begin
+        cw_re_q[e] <= cb_rd_data_i[32*e+:16];
+        cw_im_q[e] <= cb_rd_data_i[32*e+16+:16];
+      end else begin
+        cw_re_q[e] <= '0;
+        cw_im_q[e] <= '0;
+      end
+      for (int k = 0; k < Rows; k++) begin
+        qh_re_q[k][e] <= qbuf_q[data_half][k][int'(data_word)*Elems+e].re;
+        qh_im_q[k][e] <= qbuf_q[data_half][k][int'(data_word)*Elems+e].im;
+      end
+    end
+  end
+
+  // partial products
+  logic signed [ProdW-1:0] prod_rr_q[Rows][Elems];
+  logic signed [ProdW-1:0] prod_ii_q[Rows][Elems];
+  logic signed [ProdW-1:0] prod_ri_q[Rows][Elems];
+  logic signed [ProdW-1:0] prod_ir_q[Rows][Elems];
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < Rows; k++) begin
+      for (int e = 0; e < Elems; e++) begin
+        prod_rr_q[k][e] <= qh_re_q[k][e] * cw_re_q[e];
+        prod_ii_q[k][e] <= qh_im_q[k][e] * cw_im_q[e];
+        prod_ri_q[k][e] <= qh_re_q[k][e] * cw_im_q[e];
+        prod_ir_q[k][e] <= qh_im_q[k][e] * cw_re_q[e];
+      end
+    end
+  end
+
+  // complex products and the lane tree, level 0 holds the products
+  logic signed [SumW-1:0] lane_re_q[LaneLevels+1][Rows][Elems];
+  logic signed [SumW-1:0] lane_im_q[LaneLevels+1][Rows][Elems];
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < Rows; k++) begin
+      for (int e = 0; e < Elems; e++) begin
+        lane_re_q[0][k][e] <= SumW'(CplxW'(prod_rr_q[k][e]) - CplxW'(prod_ii_q[k][e]));
+        lane_im_q[0][k][e] <= SumW'(CplxW'(prod_ri_q[k][e]) + CplxW'(prod_ir_q[k][e]));
+      end
+    end
+    for (int l = 1; l <= LaneLevels; l++) begin
+      for (int k = 0; k < Rows; k++) begin
+        for (int e = 0; e < Elems; e++) begin
+          if (e < (Elems >> l)) begin
+            lane_re_q[l][k][e] <= lane_re_q[l-1][k][2*e] + lane_re_q[l-1][k][2*e+1];
+            lane_im_q[l][k][e] <= lane_im_q[l-1][k][2*e] + lane_im_q[l-1][k][2*e+1];
+          end else begin
+            lane_re_q[l][k][e] <= '0;
+            lane_im_q[l][k][e] <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  // accumulation over the words of a codeword
+  logic signed [AccW-1:0] acc_re_q[Rows];
+  logic signed [AccW-1:0] acc_im_q[Rows];
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < Rows; k++) begin
+      if (ctrl_q[StLaneSum].word == '0) begin
+        acc_re_q[k] <= AccW'(lane_re_q[LaneLevels][k][0]);
+        acc_im_q[k] <= AccW'(lane_im_q[LaneLevels][k][0]);
+      end else begin
+        acc_re_q[k] <= acc_re_q[k] + AccW'(lane_re_q[LaneLevels][k][0]);
+        acc_im_q[k] <= acc_im_q[k] + AccW'(lane_im_q[LaneLevels][k][0]);
+      end
+    end
+  end
+
+  // Score scale. Each accumulator is rounded at bit 12 and saturated to 24 bits, each
+  // square drops its low 12 bits, and the terms of the valid rows are summed and saturated
+  // to 32 bits, so the score is close to the sum of |acc_k|^2 / 2^36. A row of norm 2^17
+  // against a codeword of 16 full-scale elements then lands just below 2^32, and a source
+  // 40 dB down still scores about 4 * 10^5.
+  logic signed [RoundW-1:0] round_re_q[Rows];
+  logic signed [RoundW-1:0] round_im_q[Rows];
+
+  function automatic logic signed [RoundW-1:0] round_acc(logic signed [AccW-1:0] value);
+    logic signed [AccW:0] biased;
+    logic signed [AccW-AccShift:0] shifted;
+    biased  = {value[AccW-1], value} + (AccW + 1)'(1 << (AccShift - 1));
+    shifted = (AccW - AccShift + 1)'(biased >>> AccShift);
+    if (shifted > (AccW - AccShift + 1)'((1 << (RoundW - 1)) - 1)) begin
+      return {1'b0, {(RoundW - 1) {1'b1}}};
+    end else if (shifted < -(AccW - AccShift + 1)'(1 << (RoundW - 1))) begin
+      return {1'b1, {(RoundW - 1) {1'b0}}};
+    end
+    return RoundW'(shifted);
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < Rows; k++) begin
+      round_re_q[k] <= round_acc(acc_re_q[k]);
+      round_im_q[k] <= round_acc(acc_im_q[k]);
+    end
+  end
+
+  // squares
+  logic [SquareW-1:0] square_re_q[Rows];
+  logic [SquareW-1:0] square_im_q[Rows];
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < Rows; k++) begin
+      square_re_q[k] <= SquareW'(round_re_q[k] * round_re_q[k]);
+      square_im_q[k] <= SquareW'(round_im_q[k] * round_im_q[k]);
+    end
+  end
+
+  // magnitudes of the valid rows and the row tree, level 0 holds the magnitudes
+  logic [TotalW-1:0] row_sum_q[RowLevels+1][Rows];
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < Rows; k++) begin
+      if (ctrl_q[StSquare].rows[k]) begin
+        row_sum_q[0][k] <= TotalW'(square_re_q[k][SquareW-1:AccShift]) +
+            TotalW'(square_im_q[k][SquareW-1:AccShift]);
+      end else begin
+        row_sum_q[0][k] <= '0;
+      end
+    end
+    for (int l = 1; l <= RowLevels; l++) begin
+      for (int k = 0; k < Rows; k++) begin
+        if (k < (Rows >> l)) row_sum_q[l][k] <= row_sum_q[l-1][2*k] + row_sum_q[l-1][2*k+1];
+        else row_sum_q[l][k] <= '0;
+      end
+    end
+  end
+
+  // output FIFO and job tokens
+  score_entry_t score_in;
+  score_entry_t score_head;
+  logic score_in_ready;
+  logic score_out_valid;
+  logic [$clog2(ScoreDepth+1)-1:0] score_count;
+  hd_job_t token_head;
+  logic token_out_valid;
+  logic [$clog2(TokenDepth+1)-1:0] token_count;
+
+  assign score_pushed = ctrl_q[StTotal].valid && ctrl_q[StTotal].word_last;
+
+  always_comb begin
+    score_in.score = (row_sum_q[RowLevels][0] > TotalW'({ScoreW{1'b1}})) ? '1 :
+        ScoreW'(row_sum_q[RowLevels][0]);
+    score_in.first = ctrl_q[StTotal].cw_first;
+    score_in.last = ctrl_q[StTotal].cw_last;
+    score_in.ecc = ctrl_q[StTotal].ecc;
+  end
+
+  hd_fifo #(
+    .T    (score_entry_t),
+    .Depth(ScoreDepth)
+  ) u_score_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clear_i    (clear_i),
+    .in_valid_i (score_pushed),
+    .in_ready_o (score_in_ready),
+    .in_data_i  (score_in),
+    .out_valid_o(score_out_valid),
+    .out_ready_i(score_ready_i && token_out_valid),
+    .out_data_o (score_head),
+    .count_o    (score_count)
+  );
+
+  hd_fifo #(
+    .T    (hd_job_t),
+    .Depth(TokenDepth)
+  ) u_token_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clear_i    (clear_i),
+    .in_valid_i (issue_fire && !started_q),
+    .in_ready_o (token_ready),
+    .in_data_i  (half_job_q[score_half_q]),
+    .out_valid_o(token_out_valid),
+    .out_ready_i(score_fire && score_head.last),
+    .out_data_o (token_head),
+    .count_o    (token_count)
+  );
+
+  assign score_valid_o = score_out_valid && token_out_valid;
+  assign score_fire = score_valid_o && score_ready_i;
+  assign score_o = score_head.score;
+  assign score_first_o = score_head.first;
+  assign score_last_o = score_head.last;
+
+  always_comb begin
+    score_job_o = token_head;
+    if (score_head.ecc && (token_head.fault == FaultNone)) score_job_o.fault = FaultEccUncorr;
+  end
+
+  // credit and bank release pulses
+  logic credit_q;
+  logic use_dec_q;
+  logic [1:0] use_dec_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q       <= 1'b0;
+      use_dec_q      <= 1'b0;
+      use_dec_bank_q <= '0;
+    end else if (clear_i) begin
+      credit_q       <= 1'b0;
+      use_dec_q      <= 1'b0;
+      use_dec_bank_q <= '0;
+    end else begin
+      credit_q       <= issue_fire && !started_q;
+      use_dec_q      <= score_fire && score_head.last && token_head.bank_held;
+      use_dec_bank_q <= token_head.bank;
+    end
+  end
+
+  assign credit_return_o = credit_q;
+  assign use_dec_o = use_dec_q;
+  assign use_dec_bank_o = use_dec_bank_q;
+
+  // stage monitor
+  logic pipe_busy;
+
+  always_comb begin
+    pipe_busy = 1'b0;
+    for (int s = 1; s <= StTotal; s++) pipe_busy |= ctrl_q[s].valid;
+  end
+
+  assign stage_mon_o.busy  = (full_q != '0) || fill_open_q || pipe_busy || (score_count != '0);
+  assign stage_mon_o.moved = fill_fire || score_fire;
+
+`ifndef SYNTHESIS
+  // cycles since hd_peak last refused a score, saturating
+  logic [ReserveW-1:0] accept_run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) accept_run_q <= '0;
+    else if (!score_ready_i) accept_run_q <= '0;
+    else if (accept_run_q != ReserveW'(ScoreDepth)) accept_run_q <= accept_run_q + 1'b1;
+  end
+
+  a_qh_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    qh_valid_i && !qh_ready_o |=> qh_valid_i && $stable(
+      qh_first_i
+  ) && $stable(
+      qh_last_i
+  ));
+
+  a_score_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    score_valid_o && !score_ready_i |=> score_valid_o && $stable(
+      score_o
+  ) && $stable(
+      score_first_o
+  ) && $stable(
+      score_last_o
+  ));
+
+  a_no_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    half_ready && (accept_run_q == ReserveW'(ScoreDepth)) && token_ready |-> issue_fire);
+
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    score_pushed |-> score_in_ready);
+
+  a_reserve_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    reserve_q <= ReserveW'(ScoreDepth) && reserve_q >= ReserveW'(score_count));
+
+  a_token_present :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    score_out_valid |-> token_out_valid);
+
+  a_rows_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    fill_fire |-> fill_row < RowCountW'(Rows) || (qh_job_i.fault != FaultNone));
+
+  a_fill_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) (full_set & full_q) == '0);
+
+  a_release_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    (release_half & ~spent_q) == '0);
+
+  a_tokens_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) token_count <= ($clog2(
+      TokenDepth + 1
+  ))'(TokenDepth));
+`endif
+
+endmodule
