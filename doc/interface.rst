@@ -466,8 +466,10 @@ times the largest r_jj. The record's low-rank flag is set when the rank is
 below Kb, and a job of rank zero reports no peaks.
 
 Scores. Codeword c is scored by the squared norm of Q^H a over the kept rows.
-The score is a 32-bit unsigned integer that saturates, and only its order
-matters to the peak rules.
+The score is a 32-bit unsigned integer that saturates, close to
+``|Q^H a|^2 * 2^-2`` when Q^H is taken at full scale and the codeword elements
+as 16-bit integers. Only the order of scores matters to the peak rules, so the
+reference model compares peak indices and offsets, not score values.
 
 Peaks. The threshold is ``(max * thr_frac) >> 16``. A peak is a local maximum
 whose score is at or above the threshold. A run of equal scores (a plateau)
@@ -476,7 +478,7 @@ neighbour outside the scored range counts as lower. A plateau is reported at
 its centre, the lower middle for an even width. The K largest peaks are kept,
 the lower index winning a tie. A single-point peak gets the offset
 ``d = (s[i-1] - s[i+1]) / (2 (s[i-1] - 2 s[i] + s[i+1]))`` clamped to plus or
-minus 0.5. A plateau gets offset 0 for an odd width and +0.5 for an even
+minus 0.5, with its magnitude truncated to the 2^-15 step. A plateau gets offset 0 for an odd width and +0.5 for an even
 width. A peak reported at codeword 0 or ``cw_count - 1`` gets offset 0 and its
 edge flag.
 

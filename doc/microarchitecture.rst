@@ -141,11 +141,17 @@ floor. Rows below the floor are zero. The token carries the rank (columns whose
 r_kk is at least the floor and at least the rank fraction of the largest r_jj)
 and ``low_rank`` (rank below Kb).
 
-hd_match emits one score per codeword 0 to ``cw_count - 1`` in order, the sum of
-``|q_k^H a|^2`` over valid rows, scaled to ``ScoreW`` bits and saturated.
+hd_match emits one score per codeword 0 to ``cw_count - 1`` in order. Each
+accumulator ``q_k^H a`` is rounded at bit 12 and saturated to 24 bits, then
+``floor(re^2 / 2^12) + floor(im^2 / 2^12)`` is summed over the valid rows and
+saturated to ``2^32 - 1``. A score is therefore close to the sum of
+``|q_k^H a|^2 / 2^36``, and a source 40 dB below a full-scale one still scores
+about 4 x 10^5.
 
 hd_peak reports up to ``num_angles`` peaks ordered by score, highest first,
-the lower index first on a tie. A job of rank zero reports none.
+the lower index first on a tie. A job of rank zero reports none. The offset
+magnitude is truncated to Q0.15, and the offset is positive when ``s[i+1]`` is
+larger than ``s[i-1]``.
 
 Safety interfaces
 -----------------

@@ -1,0 +1,163 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and a second time later from the plan and the
+requirements alone. Each finding below was worked as a concrete case. The
+last column names the test or run that covers it, and says so plainly where
+none exists yet.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - The QR array held a job's rows until the whole array drained, so a new
+       basis could enter only after the array latency, missing one basis per
+       512 cycles (256 small).
+     - high
+     - Wavefront array with first-row and last-row flags, zeroed operands on a
+       first row and shadow rows that drain into the Q buffer.
+     - ``unit-qr`` back-to-back bases at the minimum interval, throughput runs
+   * - DR2
+     - N = 16, S = 4, L = 64 passed every listed limit but needs 1,216 samples
+       of a 1,024-sample slot, so its fetch could never reserve landing space
+       and every ring hung behind it.
+     - high
+     - Validation also checks V x L against the slot, L x S against 256 and S
+       against V - N + 1.
+     - ``limits`` (each limit at and one above its value)
+   * - DR3
+     - With the reference moving only on commit, one descriptor SLVERR at gap
+       window 1, or more poisoned jobs than the window, left every later object
+       out of window until a host resync.
+     - high
+     - Per-stream skip count of failed and never-read objects, added to the
+       window, cleared on commit, with a resync fault at its limit.
+     - ``skip`` (descriptor SLVERR, snapshot CRC fault at window 1)
+   * - DR4
+     - A reset of the block alone with a W burst open shifted every later
+       record by one beat, and a stale R burst could commit another
+       detection's snapshots.
+     - high
+     - ``rst_ni`` must reset the AXI fabric path too. The engine reset drains
+       open bursts and outstanding responses first. Stray beats are dropped
+       and reported.
+     - ``reset`` (each reset in mid-traffic), ``unit-axi`` stray beats
+   * - DR5
+     - Resuming after the last valid record lost record k when k got SLVERR,
+       k + 1 landed, and a reset came before the retry of k.
+     - high
+     - The host scans forward from its own consumer index and expected counter
+       and resumes at the first slot that fails. Rewritten records are
+       identical.
+     - ``reset`` (SLVERR on k, OKAY on k + 1, reset, recovery)
+   * - DR6
+     - An all-zero block gave r_kk = 0 everywhere, CORDIC rotated by a fixed
+       angle, the rank came out as Kb and angles were reported for an empty
+       scene.
+     - high
+     - Absolute floor on r_kk, identity rotation below it, no angles at rank
+       zero.
+     - ``unit-qr`` rank-deficient bases, ``lowrank`` at the top level
+   * - DR7
+     - A self-test that fired while its bank was being reloaded raised a
+       signature mismatch, which could stop every ring.
+     - medium
+     - The self-test waits for a VALID bank with no load queued, a load waits
+       for a self-test in flight, and a poisoned self-test counts as skipped.
+     - No test yet: the self-test is not built
+   * - DR8
+     - A plateau of width 3 or 4 gave 0/0 at its centre and the divider
+       returned +0.5.
+     - medium
+     - Plateaus take their offset from the width and bypass the divider.
+     - ``unit-peak`` plateaus of width 2, 3 and 4, at the edges too
+   * - DR9
+     - Only an admission credit of 4 meets both the throughput and the latency
+       target, and the latency margin must also absorb write back-pressure.
+     - medium
+     - Credit reset value 4 with its derivation in the specification, a
+       programmable fetch delay, a record FIFO of at least two records.
+     - ``perf`` throughput and latency runs with write back-pressure
+   * - DR10
+     - A full-scale single source at N = 16 made r_00 four times full scale
+       and overflowed the 20-bit CORDIC word.
+     - medium
+     - Three guard bits for B, identity columns at a quarter of full scale,
+       saturating CORDIC outputs.
+     - ``unit-qr`` full-scale single source at N = 16 and N = 8
+   * - DR11
+     - The match engine has no spare cycle, so a self-test pass, pipeline fill
+       or a stalled score half shows up directly in the measured rate.
+     - medium
+     - Throughput measured record to record in steady state with the self-test
+       off, next bank and Q half selected one job ahead, an assertion that the
+       engine never idles while work is ready.
+     - ``perf`` throughput runs and the match-engine idle assertion
+   * - DR12
+     - Samples of -32768 give products of 2^31, and 256 of them overflow the
+       40-bit accumulator.
+     - low
+     - hd_cond saturates to plus or minus 32767.
+     - ``fullscale`` (L x S = 256 of -32768)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - At gap window 1, job 12 was poisoned at admission while snapshot 11
+       was in flight. The commit of 11 cleared the skip count that job 12 had
+       raised, so snapshot 13 and every later one was out of window.
+     - high
+     - The count of jobs poisoned before their fetch travels with the ring's
+       next snapshot read and is added to the skip count just before that
+       object's own check.
+     - ``skip`` (poisoned job behind a fetch in flight)
+   * - R2
+     - Counters arriving as 12, 11, 13, 14 at window 1 accepted 11 in place of
+       12 and then rejected every later object, with distance and limit
+       growing together.
+     - high
+     - An object that fails only its counter check by a forward jump still
+       moves the reference and clears the skip count.
+     - ``skip`` (swapped snapshot objects)
+   * - R3
+     - In the safe state, stalled stages tripped their watchdogs, which stopped
+       the engine's own alive counter.
+     - medium
+     - Watchdogs are held cleared in the safe state, and the own counter keeps
+       counting there.
+     - ``alive`` (own counter long after a safe-state reaction)
+   * - R4
+     - A candidate that could not be admitted (a self-test waiting for an
+       INVALID bank, a ring whose completion ring was full) blocked every
+       lower-priority ring.
+     - medium
+     - Arbitration only among candidates that meet all their conditions.
+     - ``admission`` (a full completion ring beside running rings). The
+       self-test half has no test until the self-test exists
+   * - R5
+     - A relative rank test zeroed the Q^H row of a weak but real source, and
+       the source vanished from the scores.
+     - medium
+     - Only the absolute floor zeroes a row. The relative fraction sets only
+       the low-rank flag and the reported rank.
+     - ``unit-qr`` (row kept for a small relative r_kk)
