@@ -467,7 +467,7 @@ below Kb, and a job of rank zero reports no peaks.
 
 Scores. Codeword c is scored by the squared norm of Q^H a over the kept rows.
 The score is a 32-bit unsigned integer that saturates, close to
-``|Q^H a|^2 * 2^-2`` when Q^H is taken at full scale and the codeword elements
+``|Q^H a|^2 / 4`` when Q^H has orthonormal rows and the codeword elements are taken
 as 16-bit integers. Only the order of scores matters to the peak rules, so the
 reference model compares peak indices and offsets, not score values.
 
