@@ -6,6 +6,8 @@ rtl/common/hd_ram_sp.sv
 rtl/common/hd_ram_1r1w.sv
 rtl/common/hd_divider.sv
 rtl/jobs/hd_jobs.sv
+rtl/axi/hd_axi_rd.sv
+rtl/axi/hd_axi_wr.sv
 rtl/axi/hd_axi.sv
 rtl/e2e/hd_e2e.sv
 rtl/cond/hd_cond.sv

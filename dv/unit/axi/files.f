@@ -1,0 +1,6 @@
+rtl/pkg/hd_pkg.sv
+rtl/common/hd_fifo.sv
+rtl/axi/hd_axi_rd.sv
+rtl/axi/hd_axi_wr.sv
+rtl/axi/hd_axi.sv
+dv/unit/axi/tb.sv

@@ -1,0 +1,30 @@
+#!/usr/bin/env bash
+# usage: run.sh large|small
+set -euo pipefail
+
+build=${1:-large}
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+out=$root/build/axi/unit-$build
+seeds=${SEEDS:-"1 2 3"}
+
+case $build in
+  large) defines="" ;;
+  small) defines="+define+HD_SMALL" ;;
+  *) echo "usage: $0 large|small" >&2; exit 2 ;;
+esac
+
+mkdir -p "$out"
+cd "$root"
+verilator --binary --timing --assert --x-assign unique --x-initial unique \
+  -Wno-fatal -Wno-lint -Wno-style \
+  -j "$(nproc)" --Mdir "$out" --top-module tb -o tb $defines \
+  -f dv/unit/axi/files.f > "$out/build.log" 2>&1 || { tail -40 "$out/build.log"; exit 1; }
+
+for seed in $seeds; do
+  echo "seed $seed"
+  "$out/tb" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 > "$out/run-$seed.log" 2>&1 || {
+    tail -40 "$out/run-$seed.log"; echo "FAIL $build seed $seed"; exit 1; }
+  grep -q "^PASS" "$out/run-$seed.log" || { tail -40 "$out/run-$seed.log"; echo "FAIL $build seed $seed"; exit 1; }
+  grep -E "^(mixed|slow|one stream|stray|no retry|safe state|after drain|after reset|PASS)" "$out/run-$seed.log"
+done
+echo "PASS $build"
