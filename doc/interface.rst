@@ -420,9 +420,31 @@ fault source and stays at the limit until a commit or a RESYNC. The counter
 check of a stream can be disabled, and is disabled at reset for the self-test
 stream, whose object is read again at every interval.
 
-An ID, length or counter fault is signalled on the object's header beat. A CRC
-fault is signalled after its last beat. In every case the fault pair leaves
-idle within 32 cycles of the offending beat when the source's class is 1 or 2.
+The ID, length and counter checks of a header and the verdict of the previous
+object of the same stream are made in one pipeline stage, which also writes the
+stream table. A header that arrives in the cycle after the last beat of its
+stream's previous object is therefore checked against that object's verdict,
+with no stall and no bypass. An ID, length or counter fault is signalled 6
+cycles after the object's header beat, a CRC fault 6 cycles after its last
+beat, and the verdict follows 7 cycles after the last beat. In every case the
+fault pair leaves idle within 32 cycles of the offending beat when the source's
+class is 1 or 2. An object with an AXI error on any beat fails with the AXI
+fault alone, and signals no ID, length, counter or CRC fault.
+
+The skip count that travels with a snapshot read is added on that object's
+header beat, before its window check, and the sum is capped at SKIP_LIMIT.
+With the counter check disabled, a commit still writes the reference.
+
+Two cases cost one extra job but never lock a stream. If a job is poisoned at
+admission and its snapshot object is never read, and the host then writes the
+next block into the same memory before the next read, that read sees a counter
+that skips one, which the skip count absorbs. If instead the next read sees
+the stale object of the poisoned job, that object commits as new, because
+end-to-end protection cannot tell it from a fresh one, and the following fresh
+object fails its counter once before the forward-jump rule realigns the
+stream. A gap window of 2 or more avoids that loss. Likewise a jumped object
+that failed on an AXI error and is replayed moves the reference by the jump
+rule, so one more fresh object is lost before the stream realigns.
 
 Codebook banks
 ~~~~~~~~~~~~~~
@@ -553,6 +575,27 @@ streams, and re-enables the ring. Jobs from that slot on run again, and a
 record that had already been written is written again bit for bit, because it
 gets the same counter. No record is lost or duplicated.
 
+Protocol models
+---------------
+
+Two Rumur models check the read path and the checker pipeline (``make
+model``). The read-path model has two streams with two IDs, one object per
+two-beat burst, two bursts outstanding per ID, two staging slots, four jobs per
+stream, SLVERR, gap window 1, skip limit 2 and a 16-value counter. It checks
+that IDs and landing space have one owner, that every object gets exactly one
+verdict, that commits follow counter order and that nothing deadlocks. It
+leaves out RESYNC, the engine clear, reset and 4 KB splitting. It showed that
+adding the skip count when a fetch is issued, instead of on the header beat,
+locks the stream, and so does removing the forward-jump rule.
+
+The checker-pipeline model has three stages (input, CRC loop, stream table)
+and two objects per stream of one or two beats, and checks the next-header
+hazard cycle by cycle. It leaves out RESYNC, the counter-check enable and the
+order of landing words. It showed that a header check one stage earlier than
+the table write accepts a repeated counter in the cycle after the first object
+of a stream, which is why both are made in one stage. Each counterexample is a
+directed test of the hd_e2e unit testbench.
+
 Contention
 ----------
 
@@ -567,6 +610,6 @@ Calibration write and a job using that set        The write is refused with pslv
 Self-test and ring admission                      Not built yet. The self-test will outrank the rings when its bank is VALID
 Record retry and later records of the ring        Later records may be written first. CPL_PROD waits for the retried one
 Engine reset and a record write in flight         The write completes on the bus. Its ring position is cleared
-RESYNC and an object of that stream in flight     The object is checked against the state after the resync
+RESYNC and an object of that stream in flight     An object whose header was checked before the RESYNC keeps that result. RESYNC wins over a table write in the same cycle
 Two rings of equal priority                       Round-robin, starting after the ring admitted last
 ================================================  ====================================================================

@@ -5,10 +5,14 @@ rtl/common/hd_fifo.sv
 rtl/common/hd_ram_sp.sv
 rtl/common/hd_ram_1r1w.sv
 rtl/common/hd_divider.sv
+rtl/common/hd_crc32.sv
 rtl/jobs/hd_jobs.sv
 rtl/axi/hd_axi_rd.sv
 rtl/axi/hd_axi_wr.sv
 rtl/axi/hd_axi.sv
+rtl/e2e/hd_e2e_check.sv
+rtl/e2e/hd_e2e_slots.sv
+rtl/e2e/hd_e2e_rec.sv
 rtl/e2e/hd_e2e.sv
 rtl/cond/hd_cond.sv
 rtl/cov/hd_cov.sv
