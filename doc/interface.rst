@@ -435,16 +435,14 @@ The skip count that travels with a snapshot read is added on that object's
 header beat, before its window check, and the sum is capped at SKIP_LIMIT.
 With the counter check disabled, a commit still writes the reference.
 
-Two cases cost one extra job but never lock a stream. If a job is poisoned at
-admission and its snapshot object is never read, and the host then writes the
-next block into the same memory before the next read, that read sees a counter
-that skips one, which the skip count absorbs. If instead the next read sees
-the stale object of the poisoned job, that object commits as new, because
-end-to-end protection cannot tell it from a fresh one, and the following fresh
-object fails its counter once before the forward-jump rule realigns the
-stream. A gap window of 2 or more avoids that loss. Likewise a jumped object
-that failed on an AXI error and is replayed moves the reference by the jump
-rule, so one more fresh object is lost before the stream realigns.
+Two cases cost one extra job but never lock a stream. When the next read of
+a stream after a poisoned job returns the object that the poisoned job would
+have read, that object commits, because end-to-end protection cannot tell it
+from a fresh one, and the following object fails its counter once before the
+forward-jump rule realigns the stream. A gap window of 2 or more avoids that
+loss. Likewise a jumped object that failed on an AXI error and is read again
+moves the reference by the jump rule, so one more object is lost before the
+stream realigns.
 
 Codebook banks
 ~~~~~~~~~~~~~~
