@@ -518,6 +518,22 @@ progress. It raises the stage watchdog source and stops the own alive
 counter. The own alive counter otherwise counts in every state, the safe state
 included, stepping by one every OWN_ALIVE cycles.
 
+Status bits are set in the cycle after their event. The fault pair leaves idle
+two cycles after the event reaches the safety unit, and the interrupts and the
+ring poisoning follow their status bits by one cycle. The safe state is entered
+in the cycle after an event of an enabled source of class 2, or after the
+class of a bit that is already set is raised to 2. An event in the same cycle
+as the end of an engine reset wins, but a bit that stays set through an engine
+reset does not enter the safe state again. FAULT_FIRST takes the lowest source
+number when several sources fire in one cycle, and its stream field reads 0
+until an E2E fault arrives. A write of zero to OWN_ALIVE is refused, the first
+own strobe comes OWN_ALIVE cycles after reset, and a new period takes effect
+at once.
+
+A stage watchdog trips after WATCHDOG + 1 busy cycles without progress. It
+raises source 16 once per hang, and the stage re-arms when it moves or goes
+idle. The own counter stops whatever FAULT_ENABLE holds.
+
 Alive monitoring
 ~~~~~~~~~~~~~~~~
 
@@ -527,8 +543,13 @@ previous one (k = 1 for consecutive cycles). It is a stall when the counter
 repeats, a jump when it differs from the previous value plus the increment
 (modulo 256), and early when k is below WIN_MIN. A strobe at k = WIN_MAX
 passes. When no strobe has come by k = WIN_MAX + 1, an expiry is raised in that
-cycle. A fault sets the source's ALIVE_STATUS bit and raises its fault source,
-and the monitor re-arms at the next strobe. While a source has any
+cycle. A fault sets the source's ALIVE_STATUS bit and raises its fault source one
+cycle after the cycle that shows it, and the monitor re-arms at the next strobe
+after the fault. A strobe at k = WIN_MAX + 1 or later is part of the expiry and
+does not re-arm the source. A repeated count is a stall and never also a jump,
+and an early strobe can also be a stall or a jump. ALIVE_STATUS records every
+fault of the monitor whatever FAULT_ENABLE holds, and ring poisoning follows
+ALIVE_STATUS alone. While a source has any
 ALIVE_STATUS bit set, jobs of the rings in its POISON_RINGS field are poisoned
 at admission.
 

@@ -1,0 +1,916 @@
+`ifndef HD_TB_CFG
+`define HD_TB_CFG hd_pkg::HdCfgLarge
+`endif
+
+// reference alive monitor for one source, judged once per cycle
+class alive_model;
+  bit armed;
+  byte unsigned last_count;
+  longint last_cycle;
+
+  function void reset();
+    armed = 0;
+    last_count = 0;
+    last_cycle = 0;
+  endfunction
+
+  // returns {expiry, early, jump, stall}
+  function bit [3:0] step(longint cycle, hd_pkg::hd_alive_cfg_t cfg, bit strobe,
+                          byte unsigned count);
+    bit [3:0] kinds;
+    longint k;
+    byte unsigned expected;
+    kinds = '0;
+    if (!cfg.enable) begin
+      armed = 0;
+      return kinds;
+    end
+    if (armed) begin
+      k = cycle - last_cycle;
+      expected = last_count + cfg.increment;
+      if (strobe) begin
+        if (count == last_count) kinds[0] = 1;
+        else if (count != expected) kinds[1] = 1;
+        if (k < longint'(cfg.win_min)) kinds[2] = 1;
+        if (k > longint'(cfg.win_max)) kinds[3] = 1;
+      end else if (k == longint'(cfg.win_max) + 1) begin
+        kinds[3] = 1;
+      end
+    end
+    if (kinds != '0) begin
+      armed = 0;
+    end else if (strobe) begin
+      armed = 1;
+      last_count = count;
+      last_cycle = cycle;
+    end
+    return kinds;
+  endfunction
+endclass
+
+module tb;
+  import hd_pkg::*;
+  import hd_reg_pkg::*;
+
+  localparam hd_cfg_t Cfg = `HD_TB_CFG;
+  localparam longint MaxCycles = 600000;
+  localparam int unsigned NumAlive = 4;
+  localparam longint PairLatencyMax = 4;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  logic clear;
+
+  hd_reg_req_t reg_req;
+  hd_reg_rsp_t reg_rsp;
+  hd_e2e_fault_t e2e_fault;
+  hd_axi_fault_t axi_fault;
+  hd_jobs_fault_t jobs_fault;
+  hd_cb_fault_t cb_fault;
+  hd_stage_mon_t [NumStages-1:0] stage_mon;
+  logic [23:0] watchdog_bound;
+  logic [NumRings-1:0] done_event;
+  logic [3:0] alive_strobe;
+  logic [3:0][7:0] alive_count;
+
+  hd_alive_cfg_t [3:0] alive_cfg;
+  logic [23:0] own_period;
+  logic own_hold;
+  logic [7:0] own_count;
+  logic own_strobe;
+  hd_alive_fault_t [3:0] alive_fault;
+  logic [1:0] fault_pair;
+  logic irq_done;
+  logic irq_error;
+  logic safe_state;
+  logic [NumRings-1:0] poison_rings;
+
+  always #1 clk = ~clk;
+
+  hd_safety #(
+      .Cfg(Cfg)
+  ) u_safety (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .clear_i           (clear),
+      .reg_req_i         (reg_req),
+      .reg_rsp_o         (reg_rsp),
+      .e2e_fault_i       (e2e_fault),
+      .axi_fault_i       (axi_fault),
+      .jobs_fault_i      (jobs_fault),
+      .cb_fault_i        (cb_fault),
+      .alive_fault_i     (alive_fault),
+      .stage_mon_i       (stage_mon),
+      .watchdog_bound_i  (watchdog_bound),
+      .done_event_i      (done_event),
+      .alive_cfg_o       (alive_cfg),
+      .own_alive_period_o(own_period),
+      .own_alive_hold_o  (own_hold),
+      .fault_pair_o      (fault_pair),
+      .irq_done_o        (irq_done),
+      .irq_error_o       (irq_error),
+      .safe_state_o      (safe_state),
+      .poison_rings_o    (poison_rings)
+  );
+
+  hd_alive u_alive (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .alive_strobe_i(alive_strobe),
+      .alive_count_i (alive_count),
+      .cfg_i         (alive_cfg),
+      .own_period_i  (own_period),
+      .own_hold_i    (own_hold),
+      .own_count_o   (own_count),
+      .own_strobe_o  (own_strobe),
+      .fault_o       (alive_fault)
+  );
+
+  int errors = 0;
+  longint cycle = 0;
+
+  function automatic void check(bit condition, string message);
+    if (!condition) begin
+      errors++;
+      $display("ERROR cycle %0d: %s", cycle, message);
+    end
+  endfunction
+
+  // alive reference and fault log
+  alive_model model[NumAlive];
+  bit [NumAlive-1:0][3:0] expected_kinds;
+  longint fault_cycle[NumAlive];
+  bit [3:0] fault_kinds[NumAlive];
+  int fault_count[NumAlive];
+
+  function automatic bit [3:0] kinds_of(hd_alive_fault_t fault);
+    return {fault.expiry, fault.early, fault.jump, fault.stall};
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NumAlive; s++) model[s].reset();
+      expected_kinds = '0;
+    end else begin
+      for (int s = 0; s < NumAlive; s++) begin
+        check(kinds_of(alive_fault[s]) == expected_kinds[s], $sformatf(
+              "alive %0d kinds %b, model %b", s, kinds_of(alive_fault[s]), expected_kinds[s]));
+        if (alive_fault[s] != '0) begin
+          fault_cycle[s] = cycle - 1;
+          fault_kinds[s] = kinds_of(alive_fault[s]);
+          fault_count[s]++;
+        end
+        expected_kinds[s] = model[s].step(cycle, alive_cfg[s], alive_strobe[s], alive_count[s]);
+      end
+    end
+    cycle <= cycle + 1;
+    if (cycle > MaxCycles) $fatal(1, "watchdog: test hung at cycle %0d", cycle);
+  end
+
+  // own counter spacing while unheld and the period is settled
+  longint own_last_strobe = -1;
+  int own_strobes = 0;
+  int own_period_expected = 1000;
+  bit own_check_on = 1'b0;
+
+  task automatic own_expect(int period);
+    own_period_expected = period;
+    own_last_strobe = -1;
+    own_check_on = 1'b1;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && own_strobe) begin
+      if (own_check_on && own_last_strobe >= 0) begin
+        check(cycle - own_last_strobe == longint'(own_period_expected), $sformatf(
+              "own strobe spacing %0d, period %0d", cycle - own_last_strobe, own_period_expected));
+      end
+      own_last_strobe = cycle;
+      own_strobes++;
+    end
+  end
+
+  // stimulus helpers, every drive happens at the falling edge
+  task automatic tick(int count = 1);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic wait_until(longint target);
+    while (cycle < target) tick();
+  endtask
+
+  task automatic idle_inputs();
+    reg_req = '0;
+    e2e_fault = '0;
+    axi_fault = '0;
+    jobs_fault = '0;
+    cb_fault = '0;
+    stage_mon = '0;
+    done_event = '0;
+    alive_strobe = '0;
+    clear = 1'b0;
+  endtask
+
+  task automatic reg_access(bit write, logic [11:0] addr, logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit error);
+    reg_req.valid = 1'b1;
+    reg_req.write = write;
+    reg_req.addr  = addr;
+    reg_req.wdata = wdata;
+    tick();
+    reg_req = '0;
+    check(reg_rsp.valid, $sformatf("no response for 0x%03h", addr));
+    rdata = reg_rsp.rdata;
+    error = reg_rsp.error;
+  endtask
+
+  task automatic reg_write(logic [11:0] addr, logic [31:0] wdata);
+    logic [31:0] rdata;
+    bit error;
+    reg_access(1'b1, addr, wdata, rdata, error);
+    check(!error, $sformatf("write 0x%03h answered error", addr));
+  endtask
+
+  task automatic reg_read(logic [11:0] addr, output logic [31:0] rdata);
+    bit error;
+    reg_access(1'b0, addr, '0, rdata, error);
+    check(!error, $sformatf("read 0x%03h answered error", addr));
+  endtask
+
+  task automatic reg_expect(logic [11:0] addr, logic [31:0] expected);
+    logic [31:0] rdata;
+    reg_read(addr, rdata);
+    check(rdata == expected, $sformatf("0x%03h read 0x%08h, expected 0x%08h", addr, rdata, expected
+          ));
+  endtask
+
+  task automatic reg_expect_error(bit write, logic [11:0] addr, logic [31:0] wdata);
+    logic [31:0] rdata;
+    bit error;
+    reg_access(write, addr, wdata, rdata, error);
+    check(error, $sformatf("%s 0x%03h not refused", write ? "write" : "read", addr));
+  endtask
+
+  function automatic logic [11:0] alive_reg(int s, logic [11:0] offset);
+    return RegAliveBase + 12'(s) * RegAliveStride + offset;
+  endfunction
+
+  task automatic strobe(int s, byte unsigned count);
+    alive_strobe[s] = 1'b1;
+    alive_count[s]  = count;
+    tick();
+    alive_strobe[s] = 1'b0;
+  endtask
+
+  task automatic strobe_at(int s, longint target, byte unsigned count);
+    wait_until(target);
+    strobe(s, count);
+  endtask
+
+  task automatic pulse_source(int source, logic [StreamW-1:0] stream = '0);
+    unique case (source)
+      FsE2eCrc: e2e_fault.crc = 1'b1;
+      FsE2eCounter: e2e_fault.counter = 1'b1;
+      FsE2eId: e2e_fault.id = 1'b1;
+      FsE2eLength: e2e_fault.length = 1'b1;
+      FsE2eResync: e2e_fault.resync = 1'b1;
+      FsAxiRead: axi_fault.rd_err = 1'b1;
+      FsAxiWrite: axi_fault.wr_err = 1'b1;
+      FsRecRetry: jobs_fault.rec_retry = 1'b1;
+      FsAxiStray: axi_fault.stray = 1'b1;
+      FsCbLoad: cb_fault.load_fail = 1'b1;
+      FsEccCorr: cb_fault.ecc_corr = 1'b1;
+      FsEccUncorr: cb_fault.ecc_uncorr = 1'b1;
+      FsCfgReject: jobs_fault.cfg_reject = 1'b1;
+      default: $fatal(1, "source %0d cannot be pulsed directly", source);
+    endcase
+    if (source <= FsE2eResync) e2e_fault.stream = stream;
+  endtask
+
+  task automatic release_sources();
+    e2e_fault  = '0;
+    axi_fault  = '0;
+    jobs_fault = '0;
+    cb_fault   = '0;
+  endtask
+
+  task automatic fire(int source, logic [StreamW-1:0] stream = '0);
+    pulse_source(source, stream);
+    tick();
+    release_sources();
+  endtask
+
+  task automatic apply_reset(int cycles = 3);
+    idle_inputs();
+    rst_n = 1'b0;
+    tick(cycles);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic clear_all_status();
+    reg_write(RegFaultStatus, 32'hFFFFF);
+    reg_write(RegIrqStatus, 32'h10F);
+    for (int s = 0; s < NumAlive; s++) reg_write(alive_reg(s, OffAliveStatus), 32'hF);
+    tick(3);
+  endtask
+
+  task automatic engine_clear();
+    clear = 1'b1;
+    tick();
+    clear = 1'b0;
+  endtask
+
+  // reset values, and an access in the first cycle after reset
+  task automatic test_reset_values();
+    $display("test: reset values");
+    reg_expect(RegFaultStatus, 32'h0);
+    reg_expect(RegFaultEnable, 32'hFFFFF);
+    reg_expect(RegFaultClass0, 32'h5545_5555);
+    reg_expect(RegFaultClass1, 32'h55);
+    reg_expect(RegFaultFirst, 32'h0);
+    reg_expect(RegIrqStatus, 32'h0);
+    reg_expect(RegIrqEnable, 32'h0);
+    reg_expect(RegPoisonRings, 32'h0);
+    reg_expect(RegOwnAlive, 32'd1000);
+    reg_expect(RegSafeStatus, 32'h0);
+    for (int s = 0; s < NumAlive; s++) begin
+      reg_expect(alive_reg(s, OffAliveCtrl), 32'h100);
+      reg_expect(alive_reg(s, OffAliveWinMin), 32'h0);
+      reg_expect(alive_reg(s, OffAliveWinMax), 32'hFF_FFFF);
+      reg_expect(alive_reg(s, OffAliveStatus), 32'h0);
+    end
+    check(fault_pair == FaultPairIdle, "fault pair not idle after reset");
+    check(!safe_state && !irq_done && !irq_error && poison_rings == '0, "reaction after reset");
+  endtask
+
+  task automatic test_register_errors();
+    logic [31:0] rdata;
+    $display("test: register errors");
+    reg_expect_error(1'b0, 12'h428, '0);
+    reg_expect_error(1'b1, 12'h43C, 32'h1);
+    reg_expect_error(1'b0, 12'h480, '0);
+    reg_expect_error(1'b0, 12'h4FC, '0);
+    reg_expect_error(1'b0, 12'h402, '0);
+    reg_expect_error(1'b0, 12'h441, '0);
+    reg_expect_error(1'b1, RegFaultFirst, 32'h8000_0001);
+    reg_expect_error(1'b1, RegSafeStatus, 32'h1);
+    reg_expect_error(1'b1, RegOwnAlive, 32'h0);
+    reg_expect_error(1'b1, RegOwnAlive, 32'hFF00_0000);
+    reg_expect(RegOwnAlive, 32'd1000);
+    reg_write(RegFaultEnable, 32'hFFFF_FFFF);
+    reg_expect(RegFaultEnable, 32'hFFFFF);
+    reg_write(RegFaultClass1, 32'hFFFF_FFAA);
+    reg_expect(RegFaultClass1, 32'hAA);
+    reg_write(RegFaultClass1, 32'h55);
+    reg_write(alive_reg(2, OffAliveCtrl), 32'hFFFF_FFFF);
+    reg_expect(alive_reg(2, OffAliveCtrl), 32'hFF01);
+    reg_write(alive_reg(2, OffAliveCtrl), 32'h100);
+    reg_read(RegFaultStatus, rdata);
+    check(rdata == 32'h0, "an error access changed the status");
+  endtask
+
+  // the fault pair must leave idle a few cycles after the pulse
+  task automatic test_pair_latency();
+    longint start;
+    longint seen;
+    $display("test: fault pair latency");
+    start = cycle;
+    fire(FsAxiRead);
+    seen = -1;
+    for (int i = 0; i < 40; i++) begin
+      if (seen < 0 && fault_pair != FaultPairIdle) seen = cycle;
+      tick();
+    end
+    check(seen >= 0 && seen - start <= PairLatencyMax, $sformatf(
+          "fault pair latency %0d cycles", seen - start));
+    $display("  fault pair left idle %0d cycles after the pulse", seen - start);
+    check(fault_pair == FaultPairFault, "fault pair did not hold");
+    reg_expect(RegFaultStatus, 32'h1 << FsAxiRead);
+    reg_expect(RegIrqStatus, 32'h100);
+    reg_expect(RegFaultFirst, 32'h8000_0000 | FsAxiRead);
+    check(!safe_state, "class 1 entered the safe state");
+    reg_write(RegFaultStatus, 32'h1 << FsAxiRead);
+    tick(3);
+    check(fault_pair == FaultPairIdle, "fault pair did not return to idle after the clear");
+    reg_expect(RegFaultFirst, 32'h0);
+    clear_all_status();
+  endtask
+
+  // write-one-to-clear against an event in the same cycle
+  task automatic test_w1c_race();
+    logic [31:0] rdata;
+    bit error;
+    $display("test: W1C against a same-cycle event");
+    fire(FsE2eCrc, 4'd3);
+    tick(2);
+    reg_expect(RegFaultStatus, 32'h1);
+
+    pulse_source(FsE2eCrc, 4'd3);
+    reg_access(1'b1, RegFaultStatus, 32'h1, rdata, error);
+    release_sources();
+    reg_expect(RegFaultStatus, 32'h1);
+    reg_write(RegFaultStatus, 32'h1);
+    reg_expect(RegFaultStatus, 32'h0);
+
+    done_event = 4'b0101;
+    tick();
+    done_event = '0;
+    reg_expect(RegIrqStatus, 32'h105);
+    done_event = 4'b0001;
+    reg_access(1'b1, RegIrqStatus, 32'h005, rdata, error);
+    done_event = '0;
+    reg_expect(RegIrqStatus, 32'h101);
+
+    pulse_source(FsCbLoad);
+    reg_access(1'b1, RegIrqStatus, 32'h100, rdata, error);
+    release_sources();
+    reg_expect(RegIrqStatus, 32'h101);
+    reg_write(RegIrqStatus, 32'h101);
+    reg_expect(RegIrqStatus, 32'h000);
+
+    // an alive fault reaches the status one cycle after the strobe that shows it
+    reg_write(alive_reg(1, OffAliveCtrl), 32'h101);
+    strobe(1, 8'd10);
+    tick(2);
+    strobe(1, 8'd10);
+    reg_access(1'b1, alive_reg(1, OffAliveStatus), 32'hF, rdata, error);
+    reg_expect(alive_reg(1, OffAliveStatus), 32'h1);
+    reg_write(alive_reg(1, OffAliveStatus), 32'h1);
+    reg_expect(alive_reg(1, OffAliveStatus), 32'h0);
+    reg_write(alive_reg(1, OffAliveCtrl), 32'h100);
+    clear_all_status();
+  endtask
+
+  // status only, fault pair, and fault pair with safe state
+  task automatic test_classes();
+    $display("test: reaction classes");
+    fire(FsEccCorr);
+    tick(4);
+    reg_expect(RegFaultStatus, 32'h1 << FsEccCorr);
+    reg_expect(RegIrqStatus, 32'h100);
+    check(fault_pair == FaultPairIdle && !safe_state, "class 0 reacted");
+    clear_all_status();
+
+    reg_write(RegFaultEnable, 32'hFFFFF & ~(32'h1 << FsAxiWrite));
+    fire(FsAxiWrite);
+    tick(4);
+    reg_expect(RegFaultStatus, 32'h0);
+    reg_expect(RegIrqStatus, 32'h0);
+    check(fault_pair == FaultPairIdle, "disabled source reacted");
+    reg_write(RegFaultEnable, 32'hFFFFF);
+
+    reg_write(RegFaultClass0, 32'h5545_5555 | (32'h3 << (2 * FsEccUncorr)));
+    fire(FsEccUncorr);
+    tick(3);
+    check(fault_pair == FaultPairFault && safe_state, "class 3 did not enter the safe state");
+    reg_expect(RegSafeStatus, 32'h1);
+    reg_write(RegFaultStatus, 32'h1 << FsEccUncorr);
+    tick(3);
+    check(fault_pair == FaultPairIdle, "fault pair kept after the status clear");
+    check(safe_state, "safe state left without clear");
+    engine_clear();
+    tick(3);
+    check(!safe_state, "clear did not leave the safe state");
+    reg_expect(RegFaultClass0, 32'h5545_5555 | (32'h3 << (2 * FsEccUncorr)));
+    reg_write(RegFaultClass0, 32'h5545_5555);
+    clear_all_status();
+
+    reg_write(RegFaultClass1, 32'h55 | (32'h2 << (2 * (FsCfgReject - 16))));
+    fire(FsCfgReject);
+    tick(3);
+    check(fault_pair == FaultPairFault && safe_state, "class 2 did not enter the safe state");
+    engine_clear();
+    tick(3);
+    check(!safe_state, "clear did not leave the safe state");
+    reg_expect(RegFaultStatus, 32'h1 << FsCfgReject);
+    check(fault_pair == FaultPairFault, "clear dropped the fault pair");
+    fire(FsCfgReject);
+    tick(2);
+    check(safe_state, "a repeated class 2 event did not re-enter the safe state");
+    engine_clear();
+    tick(2);
+
+    // clear and a new event in one cycle, the event wins
+    pulse_source(FsCfgReject);
+    clear = 1'b1;
+    tick();
+    clear = 1'b0;
+    release_sources();
+    tick(2);
+    check(safe_state, "clear beat a same-cycle class 2 event");
+    engine_clear();
+    tick(2);
+    reg_write(RegFaultClass1, 32'h55);
+    clear_all_status();
+
+    // raising the class of a bit that is already set
+    fire(FsRecRetry);
+    tick(3);
+    check(!safe_state, "class 1 entered the safe state");
+    reg_write(RegFaultClass0, 32'h5545_5555 | (32'h2 << (2 * FsRecRetry)));
+    tick(3);
+    check(safe_state, "raising a set bit to class 2 did not enter the safe state");
+    engine_clear();
+    reg_write(RegFaultClass0, 32'h5545_5555);
+    clear_all_status();
+    tick(2);
+    check(fault_pair == FaultPairIdle && !safe_state, "reactions left over");
+  endtask
+
+  task automatic test_first_fault();
+    $display("test: first fault capture");
+    pulse_source(FsE2eLength, 4'd7);
+    pulse_source(FsRecRetry);
+    tick();
+    release_sources();
+    fire(FsE2eCrc, 4'd2);
+    tick(2);
+    reg_expect(RegFaultFirst, 32'h8000_0000 | (32'd7 << 8) | FsE2eLength);
+    reg_write(RegFaultStatus, 32'h1 << FsE2eLength);
+    reg_expect(RegFaultFirst, 32'h8000_0000 | (32'd7 << 8) | FsE2eLength);
+    reg_write(RegFaultStatus, 32'hFFFFF);
+    reg_expect(RegFaultFirst, 32'h0);
+
+    fire(FsAxiStray);
+    fire(FsE2eResync, 4'd9);
+    fire(FsE2eId, 4'd1);
+    tick(2);
+    reg_expect(RegFaultFirst, 32'h8000_0000 | (32'd9 << 8) | FsAxiStray);
+    reg_expect(RegFaultStatus, (32'h1 << FsAxiStray) | (32'h1 << FsE2eResync) | (32'h1 << FsE2eId));
+
+    // a clear that meets a new event keeps the capture
+    pulse_source(FsCbLoad);
+    reg_write(RegFaultStatus, 32'hFFFFF);
+    release_sources();
+    reg_expect(RegFaultFirst, 32'h8000_0000 | (32'd9 << 8) | FsAxiStray);
+    reg_write(RegFaultStatus, 32'hFFFFF);
+    reg_expect(RegFaultFirst, 32'h0);
+    fire(FsCbLoad);
+    tick(2);
+    reg_expect(RegFaultFirst, 32'h8000_0000 | FsCbLoad);
+    clear_all_status();
+  endtask
+
+  // alive windows, configured through the registers
+  task automatic alive_config(int s, int increment, int win_min, int win_max);
+    reg_write(alive_reg(s, OffAliveCtrl), 32'(increment) << 8);
+    reg_write(alive_reg(s, OffAliveWinMin), 32'(win_min));
+    reg_write(alive_reg(s, OffAliveWinMax), 32'(win_max));
+    reg_write(alive_reg(s, OffAliveCtrl), (32'(increment) << 8) | 32'h1);
+  endtask
+
+  task automatic expect_alive_fault(int s, longint judged, bit [3:0] kinds, int prior);
+    tick(3);
+    check(fault_count[s] == prior + 1, $sformatf(
+          "alive %0d: %0d faults, expected one", s, fault_count[s] - prior));
+    check(fault_cycle[s] == judged, $sformatf(
+          "alive %0d: fault judged in cycle %0d, expected %0d", s, fault_cycle[s], judged));
+    check(fault_kinds[s] == kinds, $sformatf(
+          "alive %0d: kinds %b, expected %b", s, fault_kinds[s], kinds));
+  endtask
+
+  task automatic test_alive_edges();
+    longint armed;
+    int prior;
+    longint win_min = 6;
+    longint win_max = 20;
+    $display("test: alive window edges");
+    clear_all_status();
+    alive_config(0, 1, int'(win_min), int'(win_max));
+
+    // strobe exactly at WIN_MAX passes
+    prior = fault_count[0];
+    armed = cycle;
+    strobe(0, 8'd40);
+    strobe_at(0, armed + win_max, 8'd41);
+    strobe_at(0, armed + 2 * win_max, 8'd42);
+    tick(4);
+    check(fault_count[0] == prior, "strobes at WIN_MAX faulted");
+
+    // none by WIN_MAX + 1 expires in exactly that cycle
+    armed = armed + 2 * win_max;
+    wait_until(armed + win_max + 1);
+    expect_alive_fault(0, armed + win_max + 1, 4'b1000, prior);
+
+    // rearm, then early at WIN_MIN - 1 and a pass at WIN_MIN
+    prior = fault_count[0];
+    armed = cycle;
+    strobe(0, 8'd50);
+    strobe_at(0, armed + win_min, 8'd51);
+    tick(3);
+    check(fault_count[0] == prior, "strobe at WIN_MIN faulted");
+    armed = armed + win_min;
+    strobe_at(0, armed + win_min - 1, 8'd52);
+    expect_alive_fault(0, armed + win_min - 1, 4'b0100, prior);
+
+    // stall
+    prior = fault_count[0];
+    armed = cycle;
+    strobe(0, 8'd60);
+    strobe_at(0, armed + 10, 8'd60);
+    expect_alive_fault(0, armed + 10, 4'b0001, prior);
+
+    // jump, and a stall that is also early
+    prior = fault_count[0];
+    armed = cycle;
+    strobe(0, 8'd70);
+    strobe_at(0, armed + 10, 8'd72);
+    expect_alive_fault(0, armed + 10, 4'b0010, prior);
+    prior = fault_count[0];
+    armed = cycle;
+    strobe(0, 8'd80);
+    strobe_at(0, armed + 2, 8'd80);
+    expect_alive_fault(0, armed + 2, 4'b0101, prior);
+
+    // a late strobe is an expiry and does not arm
+    prior = fault_count[0];
+    armed = cycle;
+    strobe(0, 8'd90);
+    strobe_at(0, armed + win_max + 1, 8'd91);
+    expect_alive_fault(0, armed + win_max + 1, 4'b1000, prior);
+    prior = fault_count[0];
+    armed = cycle;
+    strobe(0, 8'd5);
+    strobe_at(0, armed + 10, 8'd6);
+    tick(3);
+    check(fault_count[0] == prior, "source did not rearm after an expiry");
+
+    // wrap from 255 to 0, starting disarmed
+    reg_write(alive_reg(0, OffAliveCtrl), 32'h100);
+    reg_write(alive_reg(0, OffAliveCtrl), 32'h101);
+    prior = fault_count[0];
+    armed = cycle;
+    strobe(0, 8'd254);
+    strobe_at(0, armed + 10, 8'd255);
+    strobe_at(0, armed + 20, 8'd0);
+    strobe_at(0, armed + 30, 8'd1);
+    tick(3);
+    check(fault_count[0] == prior, "wrap 255 to 0 faulted");
+
+    // increment of 3 with a wrap, on another source
+    alive_config(3, 3, 0, 5);
+    prior = fault_count[3];
+    armed = cycle;
+    strobe(3, 8'd250);
+    strobe_at(3, armed + 1, 8'd253);
+    strobe_at(3, armed + 6, 8'd0);
+    tick(3);
+    check(fault_count[3] == prior, "increment 3 wrap faulted");
+    prior = fault_count[3];
+    armed = armed + 6;
+    strobe_at(3, armed + 5, 8'd4);
+    expect_alive_fault(3, armed + 5, 4'b0010, prior);
+
+    // a disabled source is not monitored and rearms on enable
+    reg_write(alive_reg(3, OffAliveCtrl), 32'h300);
+    tick(20);
+    prior = fault_count[3];
+    strobe(3, 8'd7);
+    tick(10);
+    check(fault_count[3] == prior, "disabled source faulted");
+
+    reg_expect(alive_reg(0, OffAliveStatus), 32'hF);
+    reg_expect(alive_reg(3, OffAliveStatus), 32'h2);
+    reg_expect(RegFaultStatus, 32'hF << FsAliveStall);
+    reg_write(alive_reg(0, OffAliveCtrl), 32'h100);
+    clear_all_status();
+  endtask
+
+  task automatic test_poison_and_irq();
+    int prior;
+    longint armed;
+    $display("test: ring poisoning and interrupts");
+    reg_write(RegPoisonRings, 32'h8421);
+    alive_config(2, 1, 0, 3);
+    tick(10);
+    check(poison_rings == '0, "poisoned without an alive fault");
+    armed = cycle;
+    prior = fault_count[2];
+    strobe(2, 8'd1);
+    wait_until(armed + 4);
+    expect_alive_fault(2, armed + 4, 4'b1000, prior);
+    check(poison_rings == 4'b0100, $sformatf("poison rings %b", poison_rings));
+    reg_write(alive_reg(2, OffAliveCtrl), 32'h100);
+    reg_write(alive_reg(2, OffAliveStatus), 32'h8);
+    tick(3);
+    check(poison_rings == '0, "poisoning stayed after the alive status clear");
+    reg_write(RegPoisonRings, 32'h0);
+
+    clear_all_status();
+    done_event = 4'b1000;
+    tick();
+    done_event = '0;
+    tick(3);
+    check(!irq_done, "done interrupt while disabled");
+    reg_write(RegIrqEnable, 32'h108);
+    tick(3);
+    check(irq_done && !irq_error, "done interrupt missing");
+    reg_write(RegIrqEnable, 32'h104);
+    tick(3);
+    check(!irq_done, "done interrupt not masked");
+    fire(FsEccCorr);
+    tick(4);
+    check(irq_error, "error interrupt missing for class 0");
+    reg_write(RegIrqStatus, 32'h100);
+    tick(3);
+    check(!irq_error, "error interrupt kept after the clear");
+    reg_write(RegIrqEnable, 32'h0);
+    clear_all_status();
+  endtask
+
+  task automatic stall_stage(int stage, int cycles);
+    stage_mon[stage].busy  = 1'b1;
+    stage_mon[stage].moved = 1'b0;
+    tick(cycles);
+    stage_mon[stage].moved = 1'b1;
+    tick();
+    stage_mon[stage] = '0;
+  endtask
+
+  task automatic test_watchdog();
+    int bound = 12;
+    int strobes;
+    logic [7:0] count;
+    $display("test: stage watchdogs");
+    clear_all_status();
+    watchdog_bound = 24'(bound);
+    stall_stage(StageQr, bound);
+    stall_stage(StageQr, bound);
+    tick(4);
+    reg_expect(RegFaultStatus, 32'h0);
+    check(!own_hold, "watchdog fired at the bound");
+
+    stall_stage(StageMatch, bound + 1);
+    tick(3);
+    reg_expect(RegFaultStatus, 32'h1 << FsWatchdog);
+    reg_expect(RegSafeStatus, 32'h2);
+    check(own_hold, "own counter not held");
+
+    // one pulse per hang, counted through the error interrupt
+    reg_write(RegFaultStatus, 32'h1 << FsWatchdog);
+    reg_write(RegIrqStatus, 32'h100);
+    stage_mon[StageCov].busy = 1'b1;
+    tick(3 * bound);
+    reg_expect(RegFaultStatus, 32'h1 << FsWatchdog);
+    reg_write(RegFaultStatus, 32'h1 << FsWatchdog);
+    tick(3 * bound);
+    reg_expect(RegFaultStatus, 32'h0);
+    stage_mon[StageCov] = '0;
+
+    // the held counter does not move
+    own_check_on = 1'b0;
+    count = own_count;
+    strobes = own_strobes;
+    tick(200);
+    check(own_count == count && own_strobes == strobes, "own counter moved while held");
+    engine_clear();
+    tick(2);
+    check(!own_hold, "clear did not release the own counter");
+    reg_expect(RegSafeStatus, 32'h0);
+    tick(2 * own_period_expected + 2);
+    check(own_strobes >= strobes + 2, "own counter did not resume");
+    clear_all_status();
+
+    // in the safe state every watchdog stays cleared
+    reg_write(RegFaultClass0, 32'h5545_5555 | (32'h2 << (2 * FsAxiWrite)));
+    fire(FsAxiWrite);
+    tick(3);
+    check(safe_state, "safe state not entered");
+    own_expect(1000);
+    for (int i = 0; i < NumStages; i++) stage_mon[i].busy = 1'b1;
+    tick(30 * bound);
+    for (int i = 0; i < NumStages; i++) stage_mon[i] = '0;
+    check(!own_hold, "watchdog held the own counter in the safe state");
+    reg_expect(RegFaultStatus, 32'h1 << FsAxiWrite);
+    engine_clear();
+    reg_write(RegFaultClass0, 32'h5545_5555);
+    clear_all_status();
+  endtask
+
+  task automatic test_own_counter();
+    logic [7:0] count;
+    int strobes;
+    $display("test: own alive counter");
+    reg_write(RegOwnAlive, 32'd7);
+    own_expect(7);
+    count   = own_count;
+    strobes = own_strobes;
+    tick(7 * 300);
+    check(own_strobes - strobes == 300, $sformatf(
+          "%0d own strobes in 300 periods", own_strobes - strobes));
+    check(own_count == 8'(count + 8'd44), "own counter did not wrap through 256");
+    reg_write(RegOwnAlive, 32'd1);
+    own_expect(1);
+    tick(50);
+    reg_write(RegOwnAlive, 32'd1000);
+    own_expect(1000);
+  endtask
+
+  // random strobes against the reference model
+  task automatic test_alive_random(int unsigned seed);
+    int unsigned state;
+    byte unsigned counts[NumAlive];
+    int win_min[NumAlive];
+    int win_max[NumAlive];
+    int increment[NumAlive];
+    int faults_before;
+    int faults_after;
+    $display("test: random alive traffic");
+    state = seed;
+    faults_before = 0;
+    faults_after = 0;
+    for (int s = 0; s < NumAlive; s++) begin
+      faults_before += fault_count[s];
+      win_min[s] = 1 + s;
+      win_max[s] = 8 + 3 * s;
+      increment[s] = s + 1;
+      counts[s] = 8'(17 * s);
+      alive_config(s, increment[s], win_min[s], win_max[s]);
+    end
+    for (int i = 0; i < 20000; i++) begin
+      for (int s = 0; s < NumAlive; s++) begin
+        state = state * 1103515245 + 12345;
+        alive_strobe[s] = (state[27:24] < 4'd3);
+        if (alive_strobe[s]) begin
+          state = state * 1103515245 + 12345;
+          if (state[27:24] == 4'd0) counts[s] = counts[s];
+          else if (state[27:24] == 4'd1) counts[s] = counts[s] + 8'd5;
+          else counts[s] = counts[s] + 8'(increment[s]);
+          alive_count[s] = counts[s];
+        end
+      end
+      tick();
+    end
+    alive_strobe = '0;
+    tick(3);
+    for (int s = 0; s < NumAlive; s++) begin
+      faults_after += fault_count[s];
+      reg_write(alive_reg(s, OffAliveCtrl), 32'h100);
+    end
+    check(faults_after - faults_before > 100, "random traffic raised too few alive faults");
+    $display("  %0d alive faults checked against the model", faults_after - faults_before);
+    clear_all_status();
+  endtask
+
+  // reset in the middle of traffic
+  task automatic test_mid_reset();
+    $display("test: reset under traffic");
+    reg_write(RegFaultClass0, 32'hFFFF_FFFF);
+    reg_write(RegOwnAlive, 32'd5);
+    own_expect(5);
+    alive_config(1, 2, 1, 4);
+    strobe(1, 8'd3);
+    fire(FsAxiRead);
+    stage_mon[StagePeak].busy = 1'b1;
+    tick(2);
+    check(safe_state, "safe state not entered before the reset");
+    own_check_on = 1'b0;
+    alive_strobe[1] = 1'b1;
+    alive_count[1] = 8'd5;
+    rst_n = 1'b0;
+    tick();
+    apply_reset(2);
+    own_expect(1000);
+    check(fault_pair == FaultPairIdle && !safe_state && !own_hold, "reset left a reaction");
+    test_reset_values();
+  endtask
+
+  int unsigned seed = 1;
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    for (int s = 0; s < NumAlive; s++) begin
+      model[s] = new();
+      model[s].reset();
+      fault_count[s] = 0;
+      fault_cycle[s] = -1;
+      fault_kinds[s] = '0;
+    end
+    alive_count = '0;
+    watchdog_bound = 24'd1000;
+    idle_inputs();
+    rst_n = 1'b0;
+    tick(4);
+    rst_n = 1'b1;
+    own_check_on = 1'b1;
+
+    test_reset_values();
+    test_register_errors();
+    test_pair_latency();
+    test_w1c_race();
+    test_classes();
+    test_first_fault();
+    test_alive_edges();
+    test_poison_and_irq();
+    test_watchdog();
+    test_own_counter();
+    test_alive_random(seed);
+    test_mid_reset();
+
+    tick(10);
+    if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+    $display("PASS: %0d cycles", cycle);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,73 @@
+module hd_safety_watchdog
+  import hd_pkg::*;
+#(
+    parameter int unsigned NumMon = NumStages,
+    parameter int unsigned BoundW = 24
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+
+    input hd_stage_mon_t [NumMon-1:0] stage_mon_i,
+    input logic [BoundW-1:0] bound_i,
+
+    output logic trip_o
+);
+
+  localparam int unsigned CountW = BoundW + 1;
+
+  logic [NumMon-1:0] trip;
+  logic trip_q;
+
+  for (genvar i = 0; i < NumMon; i++) begin : g_stage
+    logic [CountW-1:0] count_q;
+    logic tripped_q;
+    logic stalled;
+    logic over;
+
+    assign stalled = stage_mon_i[i].busy && !stage_mon_i[i].moved;
+    assign over = count_q > CountW'(bound_i);
+    assign trip[i] = over && !tripped_q && !clear_i;
+
+    // counting stops at the trip to avoid a wrap back under the bound
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q   <= '0;
+        tripped_q <= 1'b0;
+      end else if (clear_i || !stalled) begin
+        count_q   <= '0;
+        tripped_q <= 1'b0;
+      end else begin
+        if (trip[i]) tripped_q <= 1'b1;
+        if (!tripped_q && !over) count_q <= count_q + 1'b1;
+      end
+    end
+
+`ifndef SYNTHESIS
+    a_held_clear :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      clear_i |=> count_q == '0 && !tripped_q);
+
+    a_count_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !over |=> count_q <= CountW'($past(
+        bound_i
+    )) + CountW'(1));
+`endif
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trip_q <= 1'b0;
+    end else begin
+      trip_q <= |trip;
+    end
+  end
+
+  assign trip_o = trip_q;
+
+`ifndef SYNTHESIS
+  a_no_trip_in_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |=> !trip_o);
+`endif
+
+endmodule
