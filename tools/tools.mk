@@ -8,7 +8,7 @@ ELAB_TOOL = gatesyn
 .PHONY: elab-large elab-small
 
 elab-large:
-	$(ELAB_TOOL) lint --top $(LARGE_TOP) --rules chip --no-latches -f $(RTL_F)
+	$(ELAB_TOOL) lint --top $(LARGE_TOP) --rules chip --no-latches --ours syn/macro_ports.v --empty-blackboxes -f $(RTL_F)
 
 elab-small:
-	$(ELAB_TOOL) lint --top $(SMALL_TOP) --rules chip --no-latches -f $(RTL_F) rtl/top/hd_doa_small.sv
+	$(ELAB_TOOL) lint --top $(SMALL_TOP) --rules chip --no-latches --ours syn/macro_ports.v --empty-blackboxes -f $(RTL_F) rtl/top/hd_doa_small.sv
