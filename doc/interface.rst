@@ -229,7 +229,9 @@ Offset   Name             Access  Reset         Fields
 
 STATUS.IDLE is set when no admitted job is waiting for its record completion
 and no codebook load is queued or running. CB_CMD with START is refused while
-BUSY or for a bank at or above the build's bank count.
+BUSY or for a bank at or above the build's bank count. A job that names the
+bank of a queued or running load is poisoned with the bank-invalid code,
+whatever BANK_STATUS shows in that cycle.
 
 Streams
 ~~~~~~~
@@ -279,7 +281,12 @@ Offset   Name             Access  Reset   Fields
 Indices run modulo 2^16. Descriptor i is read from ``DESC_BASE + 64 * (i mod
 size)`` and its record is written to ``CPL_BASE + 64 * (i mod size)`` with
 ring index i, where size is ``2^RING_SIZE`` for both rings. A write to
-DESC_CONS also sets CPL_PROD to the same value.
+DESC_CONS also sets CPL_PROD to the same value, and must be made only while
+RING_STATUS.IDLE is set. RING_STATUS[7:4] counts checked descriptors waiting
+for admission. A ring has at most 16 records written and not yet passed by
+CPL_PROD, and record assembly for that ring waits beyond that. Forwarded
+writes to the safety and calibration blocks ignore ``pstrb``, and writes to
+other registers merge it.
 
 Safety
 ~~~~~~
@@ -353,7 +360,9 @@ A ring is a candidate for admission when its next descriptor has been checked,
 the ring is enabled and not stopped, and its completion ring has room:
 ``(index - CPL_HOST_CONS) mod 2^16 < size``. Admission also needs
 CTRL.ENABLE, no safe state, no engine reset, a free admission credit, the
-fetch delay elapsed and, for a job that will run, a free staging slot. The
+fetch delay elapsed and, for a job that will run, a free staging slot. At
+most one job is admitted every two cycles. No record is started while an
+engine reset drains or in the safe state. The
 engine arbitrates only among candidates that meet all their conditions, so a
 ring that is full or waiting never blocks another. The highest PRIORITY wins,
 and rings of equal priority take turns in round-robin order.

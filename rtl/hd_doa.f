@@ -6,6 +6,13 @@ rtl/common/hd_ram_sp.sv
 rtl/common/hd_ram_1r1w.sv
 rtl/common/hd_divider.sv
 rtl/common/hd_crc32.sv
+rtl/jobs/hd_jobs_regs.sv
+rtl/jobs/hd_jobs_ring.sv
+rtl/jobs/hd_jobs_check.sv
+rtl/jobs/hd_jobs_admit.sv
+rtl/jobs/hd_jobs_rdmux.sv
+rtl/jobs/hd_jobs_cbload.sv
+rtl/jobs/hd_jobs_rec.sv
 rtl/jobs/hd_jobs.sv
 rtl/axi/hd_axi_rd.sv
 rtl/axi/hd_axi_wr.sv

@@ -1,0 +1,28 @@
+#!/usr/bin/env bash
+# Builds the hd_jobs unit testbench with Verilator and runs it on fixed seeds.
+# Usage: run.sh large|small
+set -euo pipefail
+
+build=${1:-large}
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+out=$root/build/jobs/unit-$build
+seeds=${SEEDS:-"1 2 3"}
+
+case $build in
+  large) defines="" ;;
+  small) defines="+define+HD_SMALL" ;;
+  *) echo "usage: $0 large|small" >&2; exit 2 ;;
+esac
+
+mkdir -p "$out"
+cd "$root"
+verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  -j "$(nproc)" --Mdir "$out" --top-module tb -o tb $defines \
+  -f dv/unit/jobs/files.f > "$out/build.log" 2>&1 || { tail -40 "$out/build.log"; exit 1; }
+
+for seed in $seeds; do
+  "$out/tb" +verilator+seed+"$seed" > "$out/run-$seed.log" 2>&1 || {
+    tail -40 "$out/run-$seed.log"; echo "FAIL $build seed $seed"; exit 1; }
+  grep -q "^PASS" "$out/run-$seed.log" || { tail -40 "$out/run-$seed.log"; echo "FAIL $build seed $seed"; exit 1; }
+done
+echo "PASS $build"

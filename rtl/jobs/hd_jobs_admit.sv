@@ -1,0 +1,335 @@
+module hd_jobs_admit
+  import hd_pkg::*;
+#(
+  parameter hd_cfg_t Cfg = HdCfgLarge,
+  localparam int unsigned SlotIdxW = 2
+) (
+  input logic clk_i,
+  input logic rst_ni,
+  input logic clear_i,
+
+  // global settings
+  input logic                     enable_i,
+  input logic                     safe_state_i,
+  input logic                     drain_i,
+  input logic [         3:0]      credit_limit_i,
+  input logic [        15:0]      fetch_delay_i,
+  input logic [        15:0]      rank_frac_i,
+  input logic [     QrW-1:0]      rank_floor_i,
+  input logic [NumRings-1:0]      ring_enable_i,
+  input logic [NumRings-1:0][2:0] ring_prio_i,
+  input logic [NumRings-1:0]      poison_rings_i,
+
+  // ring heads
+  input  logic     [NumRings-1:0]       head_valid_i,
+  // verilator lint_off UNUSEDSIGNAL
+  // reserved bytes and the unused upper bits of the sized fields are dropped
+  input  hd_desc_t [NumRings-1:0]       head_desc_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  logic     [NumRings-1:0][ 7:0] head_fault_i,
+  input  logic     [NumRings-1:0][15:0] head_exp_len_i,
+  input  logic     [NumRings-1:0][ 9:0] head_beats_i,
+  input  logic     [NumRings-1:0][15:0] head_idx_i,
+  input  logic     [NumRings-1:0]       space_ok_i,
+  output logic     [NumRings-1:0]       admit_o,
+
+  // codebook banks
+  input  hd_bank_state_e [Cfg.NumBanks-1:0] bank_state_i,
+  input  logic                              cb_busy_i,
+  input  logic           [             1:0] cb_bank_i,
+  output logic                              bank_use_o,
+  output logic           [             1:0] bank_use_idx_o,
+
+  // staging slots
+  input  logic [Cfg.NumSlots-1:0] slot_free_i,
+  output logic                    slot_claim_o,
+  output logic [    SlotIdxW-1:0] slot_claim_idx_o,
+
+  // snapshot read
+  output logic       snap_valid_o,
+  output hd_rd_cmd_t snap_cmd_o,
+  input  logic       snap_grant_i,
+
+  // job token
+  output logic    job_valid_o,
+  input  logic    job_ready_i,
+  output hd_job_t job_o,
+
+  // returns
+  input  logic       credit_return_i,
+  input  logic       cal_release_i,
+  input  logic       cal_release_set_i,
+  output logic [1:0] cal_busy_o,
+  output logic [4:0] credits_o,
+
+  output logic cfg_reject_o
+);
+
+  localparam int unsigned NumCalSets = 2;
+  localparam int unsigned RingIdxW = $clog2(NumRings);
+  localparam int unsigned CountW = 5;
+
+  logic [NumRings-1:0] bank_ok;
+  logic [NumRings-1:0][7:0] fault;
+  logic [NumRings-1:0] poisoned;
+  logic [NumRings-1:0] candidate;
+  logic [NumRings-1:0][RingIdxW+2:0] rank_key;
+  logic [NumRings-1:0] grant;
+  logic [RingIdxW-1:0] winner;
+  logic fire;
+  logic admit_ok;
+
+  logic [Cfg.NumSlots-1:0] slot_avail;
+  logic [SlotIdxW-1:0] slot_pick;
+
+  logic job_valid_q;
+  hd_job_t job_q;
+  hd_job_t job_d;
+  logic snap_valid_q;
+  hd_rd_cmd_t snap_q;
+  hd_rd_cmd_t snap_d;
+  logic claim_q;
+  logic [SlotIdxW-1:0] claim_idx_q;
+  logic bank_use_q;
+  logic [1:0] bank_use_idx_q;
+  logic cfg_reject_q;
+
+  logic [RingIdxW-1:0] last_q;
+  logic [CountW-1:0] credit_q;
+  logic [15:0] delay_q;
+  logic [NumRings-1:0][7:0] skip_q;
+  logic [NumCalSets-1:0][CountW-1:0] cal_count_q;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // reserved bytes are not part of the token
+  hd_desc_t desc;
+  // verilator lint_on UNUSEDSIGNAL
+  logic slot_pick_free;
+
+  // staging slot choice, lowest free index
+  always_comb begin
+    slot_pick = '0;
+    for (int s = 0; s < Cfg.NumSlots; s++) begin
+      slot_avail[s] = slot_free_i[s] && !(claim_q && (claim_idx_q == SlotIdxW'(s)));
+    end
+    slot_pick_free = 1'b0;
+    for (int s = Cfg.NumSlots - 1; s >= 0; s--) begin
+      if (slot_avail[s]) begin
+        slot_pick = SlotIdxW'(s);
+        slot_pick_free = 1'b1;
+      end
+    end
+  end
+
+  // fault of each head, first failing rule
+  always_comb begin
+    for (int r = 0; r < NumRings; r++) begin
+      bank_ok[r] = 1'b0;
+      for (int b = 0; b < Cfg.NumBanks; b++) begin
+        if ((head_desc_i[r].bank == 8'(b)) && (bank_state_i[b] == BankValid) &&
+            !(cb_busy_i && (cb_bank_i == 2'(b)))) begin
+          bank_ok[r] = 1'b1;
+        end
+      end
+      if (head_fault_i[r][7:4] == 4'h1) fault[r] = head_fault_i[r];
+      else if (poison_rings_i[r]) fault[r] = FaultAlive;
+      else if (head_fault_i[r] != FaultNone) fault[r] = head_fault_i[r];
+      else if (!bank_ok[r]) fault[r] = FaultBankInvalid;
+      else fault[r] = FaultNone;
+      poisoned[r] = fault[r] != FaultNone;
+      candidate[r] = head_valid_i[r] && ring_enable_i[r] && space_ok_i[r] &&
+          (poisoned[r] || ((slot_avail != '0) && !snap_valid_q));
+    end
+  end
+
+  // arbitration, priority then round-robin after the last winner
+  assign admit_ok = enable_i && !safe_state_i && !drain_i && !job_valid_q &&
+      (credit_q < CountW'(credit_limit_i)) && (delay_q == '0);
+
+  always_comb begin
+    for (int r = 0; r < NumRings; r++) begin
+      rank_key[r] = {ring_prio_i[r], ~(RingIdxW'(r) - last_q - RingIdxW'(1))};
+    end
+    for (int r = 0; r < NumRings; r++) begin
+      grant[r] = admit_ok && candidate[r];
+      for (int j = 0; j < NumRings; j++) begin
+        if ((j != r) && candidate[j] && (rank_key[j] > rank_key[r])) grant[r] = 1'b0;
+      end
+    end
+    winner = '0;
+    for (int r = 0; r < NumRings; r++) begin
+      if (grant[r]) winner = RingIdxW'(r);
+    end
+  end
+
+  assign fire = grant != '0;
+  assign admit_o = grant;
+  assign desc = head_desc_i[winner];
+
+  // token and snapshot read
+  always_comb begin
+    job_d = '0;
+    job_d.ring = winner;
+    job_d.ring_idx = head_idx_i[winner];
+    job_d.self_test = 1'b0;
+    job_d.fault = fault[winner];
+    job_d.tag = desc.tag;
+    job_d.num_ch = desc.num_ch[4:0];
+    job_d.num_basis = desc.num_basis[3:0];
+    job_d.num_angles = desc.num_angles[2:0];
+    job_d.num_sub = desc.num_sub[5:0];
+    job_d.num_snap = desc.num_snap[6:0];
+    job_d.num_virt = desc.num_virt[5:0];
+    job_d.bank = desc.bank[1:0];
+    job_d.bank_held = !poisoned[winner];
+    job_d.cal_set = desc.flags[DescFlagCalSet];
+    job_d.cal_held = !poisoned[winner];
+    job_d.fb_en = desc.flags[DescFlagFbEn];
+    job_d.cw_count = desc.cw_count[8:0];
+    job_d.thr_frac = desc.thr_frac;
+    job_d.rank_frac = rank_frac_i;
+    job_d.rank_floor = rank_floor_i;
+    job_d.slot = poisoned[winner] ? '0 : slot_pick;
+
+    snap_d = '0;
+    snap_d.tag.stream = StreamSnap0 + StreamW'(winner);
+    snap_d.tag.land = slot_pick;
+    snap_d.tag.exp_len = head_exp_len_i[winner];
+    snap_d.tag.skip_add = skip_q[winner];
+    snap_d.addr = {desc.snap_addr_hi[7:0], desc.snap_addr_lo};
+    snap_d.beats = head_beats_i[winner];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_valid_q <= 1'b0;
+      job_q <= '0;
+      snap_valid_q <= 1'b0;
+      snap_q <= '0;
+      claim_q <= 1'b0;
+      claim_idx_q <= '0;
+      bank_use_q <= 1'b0;
+      bank_use_idx_q <= '0;
+      cfg_reject_q <= 1'b0;
+      last_q <= '0;
+    end else if (clear_i) begin
+      job_valid_q <= 1'b0;
+      job_q <= '0;
+      snap_valid_q <= 1'b0;
+      snap_q <= '0;
+      claim_q <= 1'b0;
+      claim_idx_q <= '0;
+      bank_use_q <= 1'b0;
+      bank_use_idx_q <= '0;
+      cfg_reject_q <= 1'b0;
+      last_q <= '0;
+    end else begin
+      if (fire) begin
+        job_valid_q <= 1'b1;
+        job_q <= job_d;
+        last_q <= winner;
+      end else if (job_ready_i) begin
+        job_valid_q <= 1'b0;
+      end
+      if (fire && !poisoned[winner]) begin
+        snap_valid_q <= 1'b1;
+        snap_q <= snap_d;
+      end else if (snap_grant_i) begin
+        snap_valid_q <= 1'b0;
+      end
+      claim_q <= fire && !poisoned[winner];
+      claim_idx_q <= slot_pick;
+      bank_use_q <= fire && !poisoned[winner];
+      bank_use_idx_q <= desc.bank[1:0];
+      cfg_reject_q <= fire && (fault[winner][7:4] == 4'h3);
+    end
+  end
+
+  // credits and fetch delay
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= '0;
+      delay_q  <= '0;
+    end else if (clear_i) begin
+      credit_q <= '0;
+      delay_q  <= '0;
+    end else begin
+      credit_q <= credit_q + CountW'(fire) - CountW'(credit_return_i && (credit_q != '0));
+      if (credit_return_i) delay_q <= fetch_delay_i;
+      else if (delay_q != '0) delay_q <= delay_q - 16'd1;
+    end
+  end
+
+  // skip counts of jobs poisoned before their fetch
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_q <= '0;
+    end else if (clear_i) begin
+      skip_q <= '0;
+    end else if (fire) begin
+      if (!poisoned[winner]) skip_q[winner] <= '0;
+      else if (skip_q[winner] != 8'hFF) skip_q[winner] <= skip_q[winner] + 8'd1;
+    end
+  end
+
+  // calibration set use
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cal_count_q <= '0;
+    end else if (clear_i) begin
+      cal_count_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCalSets; c++) begin
+        cal_count_q[c] <= cal_count_q[c] +
+            CountW'(fire && !poisoned[winner] && (job_d.cal_set == 1'(c))) -
+            CountW'(cal_release_i && (cal_release_set_i == 1'(c)) && (cal_count_q[c] != '0));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumCalSets; c++) cal_busy_o[c] = cal_count_q[c] != '0;
+  end
+
+  assign job_valid_o = job_valid_q;
+  assign job_o = job_q;
+  assign snap_valid_o = snap_valid_q;
+  assign snap_cmd_o = snap_q;
+  assign slot_claim_o = claim_q;
+  assign slot_claim_idx_o = claim_idx_q;
+  assign bank_use_o = bank_use_q;
+  assign bank_use_idx_o = bank_use_idx_q;
+  assign cfg_reject_o = cfg_reject_q;
+  assign credits_o = credit_q;
+
+`ifndef SYNTHESIS
+  a_job_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    job_valid_o && !job_ready_i |=> job_valid_o && $stable(
+      job_o
+  ));
+
+  a_one_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant));
+
+  a_credit_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fire |-> credit_q < CountW'(credit_limit_i));
+
+  a_no_admit_safe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fire |-> !safe_state_i && !drain_i);
+
+  a_slot_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fire && !poisoned[winner] |-> slot_pick_free);
+
+  a_credit_return :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    credit_return_i |-> credit_q != '0);
+
+  a_cal_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    cal_release_i |-> cal_count_q[cal_release_set_i] != '0);
+`endif
+
+endmodule
