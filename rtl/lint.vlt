@@ -4,4 +4,4 @@
 lint_off -rule SYNCASYNCNET
 
 // every module that imports the packages uses only some of their constants
-lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/*"
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"

@@ -25,7 +25,8 @@ module hd_ram_1r1w #(
     end
   end
 
-  // testbench backdoor
+  // testbench backdoor, indexed by plain integers from the testbench
+  // verilator lint_off UNUSEDSIGNAL
   function automatic void flip_bit(int unsigned addr, int unsigned bit_index);
     mem_q[addr][bit_index] = ~mem_q[addr][bit_index];
   endfunction
@@ -33,6 +34,7 @@ module hd_ram_1r1w #(
   function automatic logic [Width-1:0] peek(int unsigned addr);
     return mem_q[addr];
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
 `else
   localparam int unsigned FlopMaxBits = 4096;
