@@ -7,6 +7,7 @@ SMALL_TOP := hd_doa_small
 LINT_CFG := rtl/lint.vlt
 
 include tools/tools.mk
+include tools/synth.mk
 
 .PHONY: all ci lint lint-verilator lint-slang test elab model synth pnr clean
 
