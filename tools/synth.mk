@@ -1,0 +1,27 @@
+# synthesis of the whole builds and of single units
+
+SYNTH_TOOL = gatesyn
+SYNTH_DIR = $(BUILD)/syn
+SYNTH_SDC = syn/hd_doa.sdc
+FLOW_HOME ?= /opt/orfs/flow
+SYNTH_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_MEMORY_BITS ?= 4096
+SYNTH_UNITS = hd_match hd_peak hd_qr hd_cov hd_cond hd_cb hd_e2e hd_axi hd_jobs hd_safety hd_alive
+UNIT ?= $(SYNTH_UNITS)
+
+# submodule files that the list lacks go after it
+SYNTH_LIST = $(shell cat $(RTL_F))
+SYNTH_SRCS = $(SYNTH_LIST) $(filter-out $(SYNTH_LIST),$(sort $(wildcard rtl/*/*.sv)))
+
+.PHONY: synth synth-unit
+
+synth: $(SMALL_TOP).synth $(LARGE_TOP).synth
+
+synth-unit: $(addsuffix .synth,$(UNIT))
+
+%.synth:
+	@mkdir -p $(SYNTH_DIR)/$*
+	@echo "synthesis of $*"
+	@$(SYNTH_TOOL) tools/synth.tcl $* $(SYNTH_DIR)/$* $(SYNTH_LIB_DIR) $(SYNTH_SDC) $(SYNTH_MEMORY_BITS) \
+		$(SYNTH_SRCS) > $(SYNTH_DIR)/$*/synth.log 2>&1 || (grep ERROR $(SYNTH_DIR)/$*/synth.log; exit 1)
+	@grep -E '^Note: \[FLOW-04[02]\]' $(SYNTH_DIR)/$*/synth.log
