@@ -8,17 +8,30 @@ module hd_crc32 #(
 
   // reflected ieee 802.3 polynomial, byte 0 in bits 7:0 goes first
   localparam logic [31:0] Poly = 32'hEDB88320;
+  localparam int unsigned InW = 32 + Bytes * 8;
 
-  always_comb begin
-    logic [31:0] state;
-    logic feedback;
-    state = crc_i;
+  typedef logic [InW-1:0] mask_t;
+  typedef mask_t [31:0] matrix_t;
+
+  // The serial loop is unrolled into a constant matrix at elaboration, because synthesis builds
+  // the loop itself as one long XOR chain instead of a tree.
+  function automatic matrix_t crc_matrix();
+    matrix_t state;
+    mask_t   feedback;
+    for (int unsigned j = 0; j < 32; j++) state[j] = mask_t'(1) << j;
     for (int unsigned i = 0; i < Bytes * 8; i++) begin
-      feedback = state[0] ^ data_i[i];
-      state = state >> 1;
-      if (feedback) state = state ^ Poly;
+      feedback = state[0] ^ (mask_t'(1) << (32 + i));
+      for (int unsigned j = 0; j < 31; j++) state[j] = state[j+1];
+      state[31] = '0;
+      for (int unsigned j = 0; j < 32; j++) if (Poly[j]) state[j] = state[j] ^ feedback;
     end
-    crc_o = state;
+    return state;
+  endfunction
+
+  localparam matrix_t Matrix = crc_matrix();
+
+  for (genvar j = 0; j < 32; j++) begin : g_bit
+    assign crc_o[j] = ^(Matrix[j] &{data_i, crc_i});
   end
 
 endmodule

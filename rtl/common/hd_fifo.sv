@@ -19,7 +19,7 @@ module hd_fifo #(
     output logic [CountW-1:0] count_o
 );
 
-  T mem_q[Depth];
+  T [Depth-1:0] mem_q;
   logic [PtrW-1:0] rd_ptr_q;
   logic [PtrW-1:0] wr_ptr_q;
   logic [CountW-1:0] count_q;

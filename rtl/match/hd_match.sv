@@ -121,7 +121,7 @@ module hd_match
   logic [1:0][CwIdxW-1:0] half_last_cw_q;
   logic [1:0] half_nodata_q;
   logic [1:0][ChW-1:0] half_num_ch_q;
-  hd_cplx20_t [Cfg.NumCh-1:0] qbuf_q[2][Rows];
+  hd_cplx20_t [1:0][Rows-1:0][Cfg.NumCh-1:0] qbuf_q;
 
   logic fill_fire;
   logic [RowCountW-1:0] fill_row;
