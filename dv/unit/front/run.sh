@@ -1,0 +1,36 @@
+#!/usr/bin/env bash
+# usage: run.sh large|small
+set -euo pipefail
+
+build=${1:-large}
+case "$build" in
+  large) small=0 ;;
+  small) small=1 ;;
+  *) echo "usage: $0 large|small" >&2; exit 2 ;;
+esac
+
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+out=${BUILD_DIR:-$root/build/front/unit-$build}
+seeds=${SEEDS:-"1 2"}
+mkdir -p "$out"
+cd "$root"
+
+common="rtl/pkg/hd_pkg.sv rtl/pkg/hd_reg_pkg.sv rtl/common/hd_fifo.sv rtl/common/hd_ram_sp.sv rtl/common/hd_ram_1r1w.sv"
+status=0
+for unit in cond cov cb; do
+  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --top-module "tb_$unit" -GSmall="$small" $common "rtl/$unit/hd_$unit.sv" \
+    "dv/unit/front/tb_$unit.sv" --Mdir "$out/$unit" -o "tb_$unit" -j 2 \
+    > "$out/build-$unit.log" 2>&1 || { tail -30 "$out/build-$unit.log" >&2; status=1; continue; }
+  for seed in $seeds; do
+    log=$out/run-$unit-$seed.log
+    if "$out/$unit/tb_$unit" +seed="$seed" +verilator+seed+"$seed" > "$log" 2>&1 && grep -q "^PASS" "$log"; then
+      grep -E "^(PASS|rate)" "$log"
+    else
+      tail -20 "$log"
+      echo "FAIL tb_$unit $build seed $seed"
+      status=1
+    fi
+  done
+done
+exit $status

@@ -1,0 +1,227 @@
+module hd_cb
+  import hd_pkg::*;
+#(
+    parameter hd_cfg_t Cfg = HdCfgLarge,
+    localparam int unsigned WordsPerCw = Cfg.NumCh / Cfg.MatchElems,
+    localparam int unsigned BankWords = Cfg.BankCodewords * WordsPerCw,
+    localparam int unsigned BankAddrW = $clog2(BankWords)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+
+    // load sequencing
+    input logic load_req_valid_i,
+    input logic [1:0] load_req_bank_i,
+    output logic load_req_ready_o,
+    input logic land_valid_i,
+    input hd_land_t land_i,
+    input logic [Cfg.AxiDataW-1:0] land_data_i,
+    input logic verdict_valid_i,
+    input hd_verdict_t verdict_i,
+    output hd_bank_state_e [Cfg.NumBanks-1:0] bank_state_o,
+
+    // ownership
+    input logic use_inc_i,
+    input logic [1:0] use_inc_bank_i,
+    input logic use_dec_i,
+    input logic [1:0] use_dec_bank_i,
+
+    // read port, data CbReadLatency cycles after the request
+    input logic rd_en_i,
+    input logic [1:0] rd_bank_i,
+    input logic [BankAddrW-1:0] rd_addr_i,
+    output logic [Cfg.AxiDataW-1:0] rd_data_o,
+    output logic rd_uncorr_o,
+
+    output hd_cb_fault_t fault_o
+);
+
+  localparam int unsigned CheckW = 32;
+  localparam int unsigned RamW = Cfg.AxiDataW + CheckW;
+  localparam int unsigned UseW = 8;
+  localparam int unsigned BankIdxW = (Cfg.NumBanks > 1) ? $clog2(Cfg.NumBanks) : 1;
+
+  hd_bank_state_e [Cfg.NumBanks-1:0] state_q;
+  logic [Cfg.NumBanks-1:0] queued_q;
+  logic [Cfg.NumBanks-1:0][UseW-1:0] use_q;
+
+  logic req_in_range;
+  logic [BankIdxW-1:0] req_bank;
+  logic req_fire;
+  logic land_write;
+  logic [BankIdxW-1:0] land_bank;
+  logic verdict_hit;
+  logic [BankIdxW-1:0] verdict_bank;
+  logic load_fail;
+
+  // decode
+  assign req_in_range = (32'(load_req_bank_i) < Cfg.NumBanks);
+  assign req_bank = BankIdxW'(load_req_bank_i);
+  assign land_bank = BankIdxW'(land_i.land);
+  assign verdict_bank = BankIdxW'(verdict_i.land);
+
+  assign land_write = land_valid_i && (land_i.stream == StreamCodebook) &&
+                      (32'(land_i.land) < Cfg.NumBanks) &&
+                      (32'(land_i.addr) < BankWords) &&
+                      (state_q[land_bank] == BankLoading);
+
+  assign verdict_hit = verdict_valid_i && (verdict_i.stream == StreamCodebook) &&
+                       (32'(verdict_i.land) < Cfg.NumBanks) &&
+                       (state_q[verdict_bank] == BankLoading);
+
+  assign load_fail = verdict_hit && (verdict_i.kind != E2eOk);
+
+  // the load is granted one cycle after it was queued at the earliest, so an
+  // admission that still saw the bank VALID is already in the count
+  assign load_req_ready_o = load_req_valid_i && req_in_range && queued_q[req_bank] &&
+                            (use_q[req_bank] == '0) &&
+                            !(use_inc_i && (use_inc_bank_i == load_req_bank_i));
+  assign req_fire = load_req_ready_o;
+
+  // bank states
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q  <= {Cfg.NumBanks{BankInvalid}};
+      queued_q <= '0;
+    end else if (clear_i) begin
+      for (int b = 0; b < Cfg.NumBanks; b++) begin
+        if (state_q[b] == BankLoading) state_q[b] <= BankInvalid;
+      end
+      queued_q <= '0;
+    end else begin
+      if (load_req_valid_i && req_in_range && !queued_q[req_bank] &&
+          (state_q[req_bank] != BankLoading)) begin
+        queued_q[req_bank] <= 1'b1;
+        state_q[req_bank]  <= BankInvalid;
+      end
+      if (req_fire) begin
+        queued_q[req_bank] <= 1'b0;
+        state_q[req_bank]  <= BankLoading;
+      end
+      if (verdict_hit) begin
+        state_q[verdict_bank] <= (verdict_i.kind == E2eOk) ? BankValid : BankInvalid;
+      end
+    end
+  end
+
+  assign bank_state_o = state_q;
+
+  // in-use counts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      use_q <= '0;
+    end else if (clear_i) begin
+      use_q <= '0;
+    end else begin
+      for (int b = 0; b < Cfg.NumBanks; b++) begin
+        logic inc;
+        logic dec;
+        inc = use_inc_i && (32'(use_inc_bank_i) == b);
+        dec = use_dec_i && (32'(use_dec_bank_i) == b);
+        if (inc && !dec) use_q[b] <= use_q[b] + 1'b1;
+        else if (dec && !inc) use_q[b] <= use_q[b] - 1'b1;
+      end
+    end
+  end
+
+  // bank memories
+  logic [Cfg.NumBanks-1:0][RamW-1:0] ram_rdata;
+  logic [RamW-1:0] write_word;
+  logic [BankIdxW-1:0] rd_bank_q;
+  logic [Cfg.AxiDataW-1:0] rd_data_q;
+
+  // the check bits are written as zero until the SECDED encoder is added
+  assign write_word = {{CheckW{1'b0}}, land_data_i};
+
+  for (genvar b = 0; b < Cfg.NumBanks; b++) begin : g_bank
+    logic write_en;
+    logic read_en;
+    logic [BankAddrW-1:0] addr;
+
+    assign write_en = land_write && (32'(land_bank) == b);
+    assign read_en = rd_en_i && (32'(rd_bank_i) == b);
+    assign addr = write_en ? BankAddrW'(land_i.addr) : rd_addr_i;
+
+    hd_ram_sp #(
+        .Words(BankWords),
+        .Width(RamW)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .en_i   (write_en || read_en),
+        .we_i   (write_en),
+        .addr_i (addr),
+        .wdata_i(write_word),
+        .rdata_o(ram_rdata[b])
+    );
+  end
+
+  // read output register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_bank_q <= '0;
+    end else if (rd_en_i) begin
+      rd_bank_q <= BankIdxW'(rd_bank_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rd_data_q <= ram_rdata[rd_bank_q][Cfg.AxiDataW-1:0];
+  end
+
+  assign rd_data_o   = rd_data_q;
+  assign rd_uncorr_o = 1'b0;
+
+  // faults
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_o <= '0;
+    end else begin
+      fault_o.load_fail  <= load_fail && !clear_i;
+      fault_o.ecc_corr   <= 1'b0;
+      fault_o.ecc_uncorr <= 1'b0;
+    end
+  end
+
+`ifndef SYNTHESIS
+  for (genvar b = 0; b < Cfg.NumBanks; b++) begin : g_assert
+    a_use_no_underflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+      use_dec_i && (32'(use_dec_bank_i) == b) && !(use_inc_i && (32'(use_inc_bank_i) == b))
+      |-> use_q[b] != '0);
+
+    a_use_no_overflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+      use_inc_i && (32'(use_inc_bank_i) == b) && !(use_dec_i && (32'(use_dec_bank_i) == b))
+      |-> use_q[b] != '1);
+
+    a_land_not_in_use :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+      land_valid_i && (land_i.stream == StreamCodebook) && (32'(land_i.land) == b)
+      |-> use_q[b] == '0);
+
+    a_loading_not_queued :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q[b] == BankLoading |-> !queued_q[b]);
+  end
+
+  a_read_not_loading :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    rd_en_i |-> (32'(rd_bank_i) < Cfg.NumBanks) && (state_q[rd_bank_i] != BankLoading));
+
+  a_req_bank_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    load_req_valid_i |-> req_in_range);
+
+  a_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    load_req_valid_i && !load_req_ready_o |=> load_req_valid_i && $stable(
+      load_req_bank_i
+  ));
+
+  a_ready_one_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    load_req_ready_o |=> !load_req_ready_o);
+`endif
+
+endmodule
