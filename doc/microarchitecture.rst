@@ -137,7 +137,21 @@ hd_cov emits the N rows of the basis B (N by Kb), entries past Kb zero.
 
 hd_qr emits the Kb rows of Q^H, each of N entries (zero past N), with r_kk in
 ``qh_rdiag_o`` and ``qh_row_valid_o`` set when r_kk is at least the absolute
-floor. Rows below the floor are zero. The token carries the rank (columns whose
+floor. Rows below the floor are zero. Q^H entries are scaled by 2^17, so a row
+of unit norm has norm 2^17, and r_kk is in the scale of B. Rank and
+``low_rank`` are valid on the last beat of a job.
+
+Each row processor of hd_qr holds three CORDIC pipelines of 22 stages (phase,
+real Givens and imaginary Givens) rather than two vectoring and three rotation
+pipelines. The boundary element is vectored in the phase and real pipelines,
+and every other element is rotated in the same pipelines by the stored
+direction bits, with the imaginary pipeline following the real one step for
+step, so every complex rotation is still three real CORDIC rotations. Each
+input row occupies ``max(Kb + N, 24)`` cycles, which gives one basis every 384
+cycles in the large build and every 192 in the small build. A vectoring is
+taken as below the floor when both of its input parts are below it. A
+processor stalls only when its shadow row is still full at a job's last row,
+together with the processors upstream of it. The token carries the rank (columns whose
 r_kk is at least the floor and at least the rank fraction of the largest r_jj)
 and ``low_rank`` (rank below Kb).
 

@@ -1,5 +1,6 @@
 rtl/pkg/hd_pkg.sv
 rtl/pkg/hd_reg_pkg.sv
+rtl/qr/hd_qr_pkg.sv
 rtl/common/hd_rst_sync.sv
 rtl/common/hd_fifo.sv
 rtl/common/hd_ram_sp.sv
@@ -23,6 +24,10 @@ rtl/e2e/hd_e2e_rec.sv
 rtl/e2e/hd_e2e.sv
 rtl/cond/hd_cond.sv
 rtl/cov/hd_cov.sv
+rtl/common/hd_cordic_stage.sv
+rtl/qr/hd_qr_cordic.sv
+rtl/qr/hd_qr_proc.sv
+rtl/qr/hd_qr_shadow.sv
 rtl/qr/hd_qr.sv
 rtl/cb/hd_cb.sv
 rtl/match/hd_match.sv

@@ -1,0 +1,28 @@
+#!/bin/bash
+# usage: run.sh large|small [seed]
+set -euo pipefail
+
+build=${1:-large}
+seed=${2:-1}
+case "$build" in
+  large) small=0 ;;
+  small) small=1 ;;
+  *) echo "usage: $0 large|small [seed]" >&2; exit 2 ;;
+esac
+
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+out=${BUILD_DIR:-$root/build/dv/qr_$build}
+mkdir -p "$out"
+cd "$root"
+
+python3 dv/unit/qr/qr_model.py "$build" "$out/cases.txt" --seed "$seed"
+
+verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --top-module tb_qr -GSmall="$small" -f dv/unit/qr/qr.f \
+  --Mdir "$out/obj" -o tb_qr -j 2 >"$out/build.log" 2>&1 || {
+  tail -30 "$out/build.log" >&2
+  exit 1
+}
+
+"$out/obj/tb_qr" +cases="$out/cases.txt" +seed="$seed" | tee "$out/sim.log"
+grep -q "tb_qr: PASS" "$out/sim.log"

@@ -1,0 +1,435 @@
+module tb_qr;
+  import hd_pkg::*;
+
+  parameter bit Small = 1'b0;
+  localparam hd_cfg_t Cfg = Small ? HdCfgSmall : HdCfgLarge;
+  localparam int unsigned NumCh = Cfg.NumCh;
+  localparam int unsigned NumBasis = Cfg.NumBasis;
+  localparam int unsigned WatchdogCycles = 200_000;
+
+  // one basis at the largest size every 32 cycles per channel
+  localparam int unsigned IntervalTarget = Small ? 256 : 512;
+
+  // Q^H entries may differ from the model by 2^-9 of full scale (2^17) in rows whose r_kk is at
+  // least 2^12, and by 2^20 / r_kk below that, because the error of a row grows as 1 / r_kk.
+  // Rows with r_kk below 2^10 are checked for r_kk, the valid flag and the rank only, because
+  // rounding in the 20-bit residuals dominates them. r_kk may differ by 2^-10 of its value
+  // plus 16.
+  localparam real QhTolerance = 256.0;
+  localparam real QhToleranceRdiag = 4096.0;
+  localparam real QhCheckedRdiag = 1024.0;
+  localparam real RdiagRelTolerance = 1.0 / 1024.0;
+  localparam real RdiagAbsTolerance = 16.0;
+
+  class qr_case;
+    int unsigned tag;
+    int unsigned num_ch;
+    int unsigned num_basis;
+    int unsigned floor;
+    int unsigned frac;
+    int unsigned fault;
+    bit back_to_back;
+    bit gaps;
+    bit check_rank;
+    int unsigned rank;
+    string name;
+    int basis_re[$];
+    int basis_im[$];
+    real rdiag[$];
+    bit kept[$];
+    real qh_re[$];
+    real qh_im[$];
+
+    function hd_job_t token();
+      hd_job_t job;
+      job = '0;
+      job.tag = tag;
+      job.num_ch = 5'(num_ch);
+      job.num_basis = 4'(num_basis);
+      job.fault = 8'(fault);
+      job.rank_floor = QrW'(floor);
+      job.rank_frac = 16'(frac);
+      return job;
+    endfunction
+
+    function int unsigned beats();
+      return (fault != 0) ? 1 : num_basis;
+    endfunction
+  endclass
+
+  class qr_beat;
+    hd_job_t job;
+    hd_cplx20_t [NumCh-1:0] row;
+    logic [QrW-1:0] rdiag;
+    logic row_valid;
+    logic first;
+    logic last;
+  endclass
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic clear = 1'b0;
+
+  logic row_valid;
+  logic row_ready;
+  hd_job_t row_job;
+  hd_cplx20_t [NumBasis-1:0] row;
+  logic row_first;
+  logic row_last;
+
+  logic qh_valid;
+  logic qh_ready;
+  hd_job_t qh_job;
+  hd_cplx20_t [NumCh-1:0] qh_row;
+  logic [QrW-1:0] qh_rdiag;
+  logic qh_row_valid;
+  logic qh_first;
+  logic qh_last;
+  hd_stage_mon_t stage_mon;
+
+  always #1 clk = !clk;
+
+  hd_qr #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .clear_i       (clear),
+      .row_valid_i   (row_valid),
+      .row_ready_o   (row_ready),
+      .row_job_i     (row_job),
+      .row_i         (row),
+      .row_first_i   (row_first),
+      .row_last_i    (row_last),
+      .qh_valid_o    (qh_valid),
+      .qh_ready_i    (qh_ready),
+      .qh_job_o      (qh_job),
+      .qh_row_o      (qh_row),
+      .qh_rdiag_o    (qh_rdiag),
+      .qh_row_valid_o(qh_row_valid),
+      .qh_first_o    (qh_first),
+      .qh_last_o     (qh_last),
+      .stage_mon_o   (stage_mon)
+  );
+
+  qr_case cases[$];
+  mailbox #(qr_beat) beats = new();
+  longint unsigned cycle = 0;
+  longint unsigned first_accept[$];
+  int unsigned errors = 0;
+  int unsigned checked_rows = 0;
+  bit full_rate = 1'b0;
+  bit done = 1'b0;
+  real worst_qh = 0.0;
+  real worst_rdiag = 0.0;
+  int unsigned seed;
+
+  longint unsigned stall_cycles = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.stall[0]) stall_cycles <= stall_cycles + 1;
+  end
+
+  // case file
+  task automatic load_cases(string path);
+    int fd;
+    int count;
+    string kind;
+    qr_case item;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    forever begin
+      count = $fscanf(fd, "%s", kind);
+      if (count != 1 || kind == "end") break;
+      item = new();
+      count = $fscanf(
+          fd,
+          "%d %d %d %d %d %d %d %d %d %d %s",
+          item.tag,
+          item.num_ch,
+          item.num_basis,
+          item.floor,
+          item.frac,
+          item.fault,
+          item.back_to_back,
+          item.gaps,
+          item.check_rank,
+          item.rank,
+          item.name
+      );
+      for (int i = 0; i < item.num_ch; i++) begin
+        count = $fscanf(fd, "%s", kind);
+        for (int k = 0; k < item.num_basis; k++) begin
+          int re;
+          int im;
+          count = $fscanf(fd, "%d %d", re, im);
+          item.basis_re.push_back(re);
+          item.basis_im.push_back(im);
+        end
+      end
+      for (int k = 0; k < item.num_basis; k++) begin
+        real rdiag;
+        int  kept;
+        count = $fscanf(fd, "%s %f %d", kind, rdiag, kept);
+        item.rdiag.push_back(rdiag);
+        item.kept.push_back(kept != 0);
+        for (int n = 0; n < item.num_ch; n++) begin
+          real re;
+          real im;
+          count = $fscanf(fd, "%f %f", re, im);
+          item.qh_re.push_back(re);
+          item.qh_im.push_back(im);
+        end
+      end
+      cases.push_back(item);
+    end
+    $fclose(fd);
+  endtask
+
+  // row driver
+  task automatic idle_row();
+    row_valid <= 1'b0;
+    row_job   <= '0;
+    row       <= '0;
+    row_first <= 1'b0;
+    row_last  <= 1'b0;
+  endtask
+
+  task automatic send_row(qr_case item, int unsigned index, bit last);
+    hd_cplx20_t [NumBasis-1:0] data;
+    data = '0;
+    if (item.fault == 0) begin
+      for (int k = 0; k < item.num_basis; k++) begin
+        data[k].re = QrW'(item.basis_re[index*item.num_basis+k]);
+        data[k].im = QrW'(item.basis_im[index*item.num_basis+k]);
+      end
+    end
+    row_valid <= 1'b1;
+    row_job   <= item.token();
+    row       <= data;
+    row_first <= (index == 0);
+    row_last  <= last;
+    @(negedge clk);
+    while (!row_ready) @(negedge clk);
+    if (index == 0) first_accept.push_back(cycle);
+    @(posedge clk);
+  endtask
+
+  task automatic drive();
+    foreach (cases[c]) begin
+      qr_case item = cases[c];
+      int unsigned rows = (item.fault != 0) ? 1 : item.num_ch;
+      // the back-to-back run starts from an empty array with the output always ready
+      if (item.back_to_back && !full_rate) begin
+        full_rate = 1'b1;
+        idle_row();
+        @(posedge clk);
+        while (stage_mon.busy) @(posedge clk);
+      end
+      full_rate = item.back_to_back;
+      for (int i = 0; i < rows; i++) begin
+        send_row(item, i, i == rows - 1);
+        if (item.gaps && ($urandom_range(3) == 0)) begin
+          idle_row();
+          repeat ($urandom_range(1, 6)) @(posedge clk);
+        end
+      end
+      if (item.gaps && ($urandom_range(1) == 0)) begin
+        idle_row();
+        repeat ($urandom_range(1, 40)) @(posedge clk);
+      end
+    end
+    idle_row();
+  endtask
+
+  // output side
+  // random ready with long holds, so that finished rows back up into the array
+  initial begin
+    qh_ready = 1'b0;
+    wait (rst_n);
+    forever begin
+      @(posedge clk);
+      if (full_rate) begin
+        qh_ready <= 1'b1;
+      end else if ($urandom_range(99) == 0) begin
+        qh_ready <= 1'b0;
+        repeat ($urandom_range(
+            100, 900
+        )) begin
+          @(posedge clk);
+          if (full_rate) break;
+        end
+      end else begin
+        qh_ready <= ($urandom_range(9) < 6);
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && qh_valid && qh_ready) begin
+      automatic qr_beat beat = new();
+      beat.job = qh_job;
+      beat.row = qh_row;
+      beat.rdiag = qh_rdiag;
+      beat.row_valid = qh_row_valid;
+      beat.first = qh_first;
+      beat.last = qh_last;
+      void'(beats.try_put(beat));
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && $isunknown(
+            {row_ready, qh_valid, qh_job, qh_row, qh_rdiag, qh_row_valid,
+                             qh_first, qh_last, stage_mon}
+        )) begin
+      $error("unknown value on an output");
+      errors++;
+    end
+  end
+
+  function automatic real abs_real(real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
+  task automatic fail(qr_case item, string what);
+    $error("%s (tag %0d): %s", item.name, item.tag, what);
+    errors++;
+  endtask
+
+  task automatic check_case(qr_case item);
+    qr_beat beat;
+    for (int k = 0; k < item.beats(); k++) begin
+      beats.get(beat);
+      if (beat.job.tag != item.tag) fail(item, $sformatf("beat %0d has tag %0d", k, beat.job.tag));
+      if (beat.first != (k == 0)) fail(item, $sformatf("first flag on beat %0d", k));
+      if (beat.last != (k == item.beats() - 1)) fail(item, $sformatf("last flag on beat %0d", k));
+      if (item.fault != 0) begin
+        if (beat.job.fault != 8'(item.fault)) fail(item, "fault code changed");
+        if (beat.row != '0 || beat.rdiag != '0 || beat.row_valid) fail(item, "fault beat not zero");
+        continue;
+      end
+      check_row(item, k, beat);
+      if (beat.last && item.check_rank) begin
+        if (beat.job.rank != 4'(item.rank)) begin
+          fail(item, $sformatf("rank %0d, expected %0d", beat.job.rank, item.rank));
+        end
+        if (beat.job.low_rank != (item.rank < item.num_basis)) fail(item, "low_rank flag");
+      end
+    end
+  endtask
+
+  task automatic check_row(qr_case item, int unsigned k, qr_beat beat);
+    real expected;
+    real error;
+    real limit;
+    expected = item.rdiag[k];
+    error = abs_real(real'(beat.rdiag) - expected);
+    limit = RdiagAbsTolerance + RdiagRelTolerance * expected;
+    if (error > limit) begin
+      fail(item, $sformatf("row %0d r_kk %0d, expected %.1f", k, beat.rdiag, expected));
+    end
+    if (expected >= QhToleranceRdiag && (error / expected > worst_rdiag)) begin
+      worst_rdiag = error / expected;
+    end
+    if (beat.row_valid != item.kept[k]) begin
+      fail(item, $sformatf("row %0d valid %0d, expected %0d", k, beat.row_valid, item.kept[k]));
+    end
+    for (int n = 0; n < NumCh; n++) begin
+      if (n >= item.num_ch || !item.kept[k]) begin
+        if (beat.row[n] != '0) fail(item, $sformatf("row %0d entry %0d not zero", k, n));
+        continue;
+      end
+      if (expected < QhCheckedRdiag) continue;
+      error = abs_real(real'(beat.row[n].re) - item.qh_re[k*item.num_ch+n]);
+      if (abs_real(real'(beat.row[n].im) - item.qh_im[k*item.num_ch+n]) > error) begin
+        error = abs_real(real'(beat.row[n].im) - item.qh_im[k*item.num_ch+n]);
+      end
+      if (error > worst_qh && expected >= QhToleranceRdiag) worst_qh = error;
+      if (error > QhTolerance * QhToleranceRdiag / ((expected < QhToleranceRdiag)
+                                                    ? expected : QhToleranceRdiag)) begin
+        fail(item, $sformatf(
+             "row %0d entry %0d is (%0d, %0d), expected (%.1f, %.1f)",
+             k,
+             n,
+             $signed(
+                 beat.row[n].re
+             ),
+             $signed(
+                 beat.row[n].im
+             ),
+             item.qh_re[k*item.num_ch+n],
+             item.qh_im[k*item.num_ch+n]
+             ));
+      end
+    end
+    checked_rows++;
+  endtask
+
+  task automatic check_all();
+    foreach (cases[c]) check_case(cases[c]);
+  endtask
+
+  // initiation interval over the back-to-back jobs, skipping the first
+  task automatic report_interval();
+    longint unsigned worst = 0;
+    int unsigned count = 0;
+    foreach (cases[c]) begin
+      if (c > 0 && cases[c].back_to_back && cases[c-1].back_to_back) begin
+        longint unsigned interval = first_accept[c] - first_accept[c-1];
+        if (interval > worst) worst = interval;
+        count++;
+      end
+    end
+    $display("tb_qr: initiation interval %0d cycles at N = %0d, Kb = %0d (target %0d)", worst,
+             NumCh, NumBasis, IntervalTarget);
+    if (count < 2 || worst == 0 || worst > IntervalTarget) begin
+      $error("initiation interval %0d above the target %0d", worst, IntervalTarget);
+      errors++;
+    end
+  endtask
+
+  initial begin
+    string path;
+    if (!$value$plusargs("cases=%s", path)) $fatal(1, "no +cases file");
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    load_cases(path);
+    idle_row();
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    fork
+      drive();
+      check_all();
+    join
+    report_interval();
+    $display("tb_qr: %0d cases, %0d rows, %0d cycles with the array stalled", cases.size(),
+             checked_rows, stall_cycles);
+    $display("tb_qr: worst Q^H error %.1f LSB of 2^17 (%.2e of full scale), worst r_kk error %.2e",
+             worst_qh, worst_qh / 131072.0, worst_rdiag);
+    if (errors == 0) begin
+      $display("tb_qr: PASS");
+    end else begin
+      $display("tb_qr: FAIL with %0d errors", errors);
+    end
+    done = 1'b1;
+    $finish;
+  end
+
+  initial begin
+    wait (rst_n);
+    while (!done && cycle < WatchdogCycles) @(posedge clk);
+    if (!done) begin
+      $display("tb_qr: FAIL, watchdog at cycle %0d", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  final begin
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+  end
+
+endmodule

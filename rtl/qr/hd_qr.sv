@@ -1,0 +1,261 @@
+module hd_qr
+  import hd_pkg::*;
+  import hd_qr_pkg::*;
+#(
+    parameter hd_cfg_t Cfg = HdCfgLarge
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+
+    // basis rows
+    input logic row_valid_i,
+    output logic row_ready_o,
+    input hd_job_t row_job_i,
+    input hd_cplx20_t [Cfg.NumBasis-1:0] row_i,
+    input logic row_first_i,
+    input logic row_last_i,
+
+    // Rows of Q^H. Entries are scaled by 2^17, so a unit-norm row has norm 2^17, and r_kk is
+    // in the scale of the basis rows.
+    output logic qh_valid_o,
+    input logic qh_ready_i,
+    output hd_job_t qh_job_o,
+    output hd_cplx20_t [Cfg.NumCh-1:0] qh_row_o,
+    output logic [QrW-1:0] qh_rdiag_o,
+    output logic qh_row_valid_o,
+    output logic qh_first_o,
+    output logic qh_last_o,
+
+    output hd_stage_mon_t stage_mon_o
+);
+
+  localparam int unsigned Procs = Cfg.QrProcs;
+  localparam int unsigned ChW = $clog2(Cfg.NumCh + 1);
+
+  logic [Procs-1:0] block;
+  logic [Procs:0] stall;
+  logic [Procs-1:0] shadow_full;
+  hd_qr_shadow_wr_t [Procs-1:0] shadow_wr;
+  hd_qr_elem_t link[Procs+1];
+  logic [QrW-1:0] link_floor[Procs+1];
+
+  // A processor that must wait for its shadow row stops itself and every processor upstream.
+  // Processors downstream keep running, because they may hold the rows that free the shadow.
+  assign stall[Procs] = 1'b0;
+  for (genvar k = 0; k < Procs; k++) begin : gen_stall
+    assign stall[k] = block[k] || stall[k+1];
+  end
+
+  // row intake
+  logic accept;
+  logic faulty;
+  logic token_ready;
+  logic feed_busy_q;
+  logic frame_end;
+  logic load_row;
+  logic job_open_q;
+  logic [KbW-1:0] in_kb;
+  logic [ChW-1:0] in_ch;
+  logic [ChW-1:0] row_count_q;
+
+  assign faulty = (row_job_i.fault != FaultNone);
+
+  always_comb begin
+    in_kb = row_job_i.num_basis;
+    if (row_job_i.num_basis == '0) begin
+      in_kb = KbW'(1);
+    end else if (int'(row_job_i.num_basis) > int'(Cfg.NumBasis)) begin
+      in_kb = KbW'(Cfg.NumBasis);
+    end
+    in_ch = ChW'(row_job_i.num_ch);
+    if (row_job_i.num_ch == '0) begin
+      in_ch = ChW'(1);
+    end else if (int'(row_job_i.num_ch) > int'(Cfg.NumCh)) begin
+      in_ch = ChW'(Cfg.NumCh);
+    end
+  end
+
+  // element feed
+  hd_cplx20_t [Cfg.NumBasis-1:0] feed_row_q;
+  logic [KbW-1:0] feed_kb_q;
+  logic [ChW-1:0] feed_ch_q;
+  logic [ChW-1:0] feed_ident_q;
+  logic feed_first_q;
+  logic feed_last_q;
+  logic [QrW-1:0] feed_floor_q;
+  logic [FrameW-1:0] feed_elem_q;
+  logic [FrameW-1:0] feed_frame_q;
+  logic [FrameW-1:0] in_frame;
+  logic [FrameW-1:0] ident_offset;
+  hd_qr_elem_t feed_elem;
+
+  assign in_frame = (FrameW'(in_kb) + FrameW'(in_ch) > FrameW'(FrameMin))
+      ? FrameW'(in_kb) + FrameW'(in_ch) : FrameW'(FrameMin);
+  assign frame_end = (feed_elem_q == feed_frame_q - 1'b1);
+  assign row_ready_o = token_ready && (!feed_busy_q || (frame_end && !stall[0]));
+  assign accept = row_valid_i && row_ready_o;
+  assign load_row = accept && !faulty;
+
+  assign ident_offset = feed_elem_q - FrameW'(feed_kb_q);
+
+  always_comb begin
+    feed_elem = '0;
+    feed_elem.tag.first = feed_first_q;
+    feed_elem.tag.last = feed_last_q;
+    feed_elem.tag.kb = feed_kb_q;
+    feed_elem.tag.row_end = (feed_elem_q == FrameW'(feed_kb_q) + FrameW'(feed_ch_q) - 1'b1);
+    if (feed_elem_q < FrameW'(feed_kb_q)) begin
+      feed_elem.valid   = feed_busy_q;
+      feed_elem.tag.col = ColW'(feed_elem_q);
+      for (int k = 0; k < Cfg.NumBasis; k++) begin
+        if (feed_elem_q == FrameW'(k)) begin
+          feed_elem.value = feed_row_q[k];
+        end
+      end
+    end else if (ident_offset < FrameW'(feed_ch_q)) begin
+      feed_elem.valid   = feed_busy_q;
+      feed_elem.tag.col = ColW'(Cfg.NumBasis) + ColW'(ident_offset);
+      if (ident_offset == FrameW'(feed_ident_q)) begin
+        feed_elem.value.re = IdentityValue;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      feed_busy_q  <= 1'b0;
+      feed_kb_q    <= '0;
+      feed_ch_q    <= '0;
+      feed_ident_q <= '0;
+      feed_first_q <= 1'b0;
+      feed_last_q  <= 1'b0;
+      feed_floor_q <= '0;
+      feed_elem_q  <= '0;
+      feed_frame_q <= '0;
+      feed_row_q   <= '0;
+      row_count_q  <= '0;
+      job_open_q   <= 1'b0;
+    end else if (clear_i) begin
+      feed_busy_q <= 1'b0;
+      feed_elem_q <= '0;
+      row_count_q <= '0;
+      job_open_q  <= 1'b0;
+    end else begin
+      if (accept) begin
+        job_open_q <= !row_last_i && !faulty;
+      end
+
+      if (load_row) begin
+        feed_busy_q  <= 1'b1;
+        feed_row_q   <= row_i;
+        feed_kb_q    <= in_kb;
+        feed_ch_q    <= in_ch;
+        feed_ident_q <= row_first_i ? '0 : row_count_q;
+        row_count_q  <= row_first_i ? ChW'(1) : row_count_q + 1'b1;
+        feed_first_q <= row_first_i;
+        feed_last_q  <= row_last_i;
+        feed_floor_q <= row_job_i.rank_floor;
+        feed_elem_q  <= '0;
+        feed_frame_q <= in_frame;
+      end else if (feed_busy_q && !stall[0]) begin
+        if (frame_end) begin
+          feed_busy_q <= 1'b0;
+        end else begin
+          feed_elem_q <= feed_elem_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link[0] <= '0;
+    end else if (clear_i) begin
+      link[0] <= '0;
+    end else if (!stall[0]) begin
+      link[0] <= feed_elem;
+    end
+  end
+
+  assign link_floor[0] = feed_floor_q;
+
+  // row processors
+  for (genvar k = 0; k < Procs; k++) begin : gen_proc
+    hd_qr_proc #(
+        .Cfg  (Cfg),
+        .Index(k)
+    ) u_proc (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .clear_i      (clear_i),
+        .stall_i      (stall[k]),
+        .stall_next_i (stall[k+1]),
+        .block_o      (block[k]),
+        .in_i         (link[k]),
+        .floor_i      (link_floor[k]),
+        .out_o        (link[k+1]),
+        .floor_o      (link_floor[k+1]),
+        .shadow_full_i(shadow_full[k]),
+        .shadow_o     (shadow_wr[k])
+    );
+  end
+
+  // shadow rows and output
+  logic out_busy;
+
+  hd_qr_shadow #(
+      .Cfg(Cfg)
+  ) u_shadow (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .shadow_i      (shadow_wr),
+      .full_o        (shadow_full),
+      .token_valid_i (accept && row_last_i),
+      .token_ready_o (token_ready),
+      .token_i       (row_job_i),
+      .qh_valid_o    (qh_valid_o),
+      .qh_ready_i    (qh_ready_i),
+      .qh_job_o      (qh_job_o),
+      .qh_row_o      (qh_row_o),
+      .qh_rdiag_o    (qh_rdiag_o),
+      .qh_row_valid_o(qh_row_valid_o),
+      .qh_first_o    (qh_first_o),
+      .qh_last_o     (qh_last_o),
+      .busy_o        (out_busy)
+  );
+
+  assign stage_mon_o.busy  = feed_busy_q || job_open_q || out_busy;
+  assign stage_mon_o.moved = accept || (qh_valid_o && qh_ready_i);
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (Cfg.QrProcs == Cfg.NumBasis)
+    else $fatal(1, "one row processor per basis column");
+    assert (Cfg.NumBasis + Cfg.NumCh <= (1 << ColW))
+    else $fatal(1, "column index too narrow");
+    assert (FrameMin < (1 << FrameW))
+    else $fatal(1, "frame counter too narrow");
+  end
+
+  a_row_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    row_valid_i && !row_ready_o |=> row_valid_i && $stable(
+      {row_job_i, row_i, row_first_i, row_last_i}
+  ));
+
+  a_first_after_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    accept && !job_open_q |-> row_first_i);
+
+  a_fault_one_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    accept && faulty |-> row_first_i && row_last_i);
+
+  a_frame_covers_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    feed_busy_q |-> FrameW'(feed_kb_q) + FrameW'(feed_ch_q) <= feed_frame_q);
+`endif
+
+endmodule

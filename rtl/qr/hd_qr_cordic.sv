@@ -1,0 +1,280 @@
+module hd_qr_cordic
+  import hd_pkg::*;
+  import hd_qr_pkg::*;
+#(
+    parameter int unsigned TagW = 1,
+    parameter bit ExtCtrl = 1'b0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+    input logic en_i,
+
+    input logic valid_i,
+    input logic vec_i,
+    input logic [TagW-1:0] tag_i,
+    input logic signed [QrW-1:0] x_i,
+    input logic signed [QrW-1:0] y_i,
+    input logic [QrW-1:0] floor_i,
+
+    input logic ext_neg_i,
+    input logic ext_ident_i,
+    input logic [CordicIters-1:0] ext_dir_i,
+
+    output logic neg_o,
+    output logic ident_o,
+    output logic [CordicIters-1:0] dir_o,
+
+    output logic valid_o,
+    output logic vec_o,
+    output logic [TagW-1:0] tag_o,
+    output logic signed [QrW-1:0] x_o,
+    output logic signed [QrW-1:0] y_o
+);
+
+  localparam int unsigned ProdW = CordicW + GainFrac + 2;
+  localparam int unsigned RoundShift = GainFrac + CordicFrac;
+  localparam logic signed [QrW-1:0] SatMax = {1'b0, {(QrW - 1) {1'b1}}};
+  localparam logic signed [QrW-1:0] SatMin = -SatMax;
+
+  logic neg_q;
+  logic ident_q;
+  logic below_floor;
+  logic use_ident;
+  logic use_neg;
+  logic signed [QrW:0] floor_pos;
+  logic signed [QrW:0] floor_neg;
+  logic signed [QrW:0] x_ext;
+  logic signed [QrW:0] y_ext;
+  logic signed [CordicW-1:0] x_wide;
+  logic signed [CordicW-1:0] y_wide;
+
+  logic stage_valid[CordicIters+1];
+  logic stage_vec[CordicIters+1];
+  logic stage_ident[CordicIters+1];
+  logic [TagW-1:0] stage_tag[CordicIters+1];
+  logic signed [CordicW-1:0] stage_x[CordicIters+1];
+  logic signed [CordicW-1:0] stage_y[CordicIters+1];
+
+  // A vectoring input with both parts inside the floor applies the identity rotation to its row,
+  // because CORDIC on a near-zero vector turns by a fixed, meaningless angle.
+  assign floor_pos = $signed({1'b0, floor_i});
+  assign floor_neg = -floor_pos;
+  assign x_ext = (QrW + 1)'(x_i);
+  assign y_ext = (QrW + 1)'(y_i);
+  assign below_floor = (x_ext < floor_pos) && (x_ext > floor_neg)
+      && (y_ext < floor_pos) && (y_ext > floor_neg);
+
+  always_comb begin
+    if (vec_i) begin
+      use_ident = below_floor;
+      use_neg   = !below_floor && x_i[QrW-1];
+    end else if (ExtCtrl) begin
+      use_ident = ext_ident_i;
+      use_neg   = ext_neg_i;
+    end else begin
+      use_ident = ident_q;
+      use_neg   = neg_q;
+    end
+  end
+
+  assign x_wide = CordicW'(x_i) <<< CordicFrac;
+  assign y_wide = CordicW'(y_i) <<< CordicFrac;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      neg_q   <= 1'b0;
+      ident_q <= 1'b0;
+    end else if (clear_i) begin
+      neg_q   <= 1'b0;
+      ident_q <= 1'b0;
+    end else if (en_i && valid_i && vec_i) begin
+      neg_q   <= use_neg;
+      ident_q <= use_ident;
+    end
+  end
+
+  assign neg_o   = neg_q;
+  assign ident_o = ident_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid[0] <= 1'b0;
+      stage_vec[0]   <= 1'b0;
+      stage_ident[0] <= 1'b0;
+      stage_tag[0]   <= '0;
+    end else if (clear_i) begin
+      stage_valid[0] <= 1'b0;
+      stage_vec[0]   <= 1'b0;
+      stage_ident[0] <= 1'b0;
+      stage_tag[0]   <= '0;
+    end else if (en_i) begin
+      stage_valid[0] <= valid_i;
+      stage_vec[0]   <= vec_i;
+      stage_ident[0] <= use_ident;
+      stage_tag[0]   <= tag_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      stage_x[0] <= use_neg ? -x_wide : x_wide;
+      stage_y[0] <= use_neg ? -y_wide : y_wide;
+    end
+  end
+
+  // micro-rotations
+  for (genvar i = 0; i < CordicIters; i++) begin : gen_stage
+    hd_cordic_stage #(
+        .Width (CordicW),
+        .Shift (i),
+        .TagW  (TagW),
+        .ExtDir(ExtCtrl)
+    ) u_stage (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .clear_i  (clear_i),
+        .en_i     (en_i),
+        .valid_i  (stage_valid[i]),
+        .vec_i    (stage_vec[i]),
+        .ident_i  (stage_ident[i]),
+        .tag_i    (stage_tag[i]),
+        .x_i      (stage_x[i]),
+        .y_i      (stage_y[i]),
+        .dir_ext_i(ext_dir_i[i]),
+        .valid_o  (stage_valid[i+1]),
+        .vec_o    (stage_vec[i+1]),
+        .ident_o  (stage_ident[i+1]),
+        .tag_o    (stage_tag[i+1]),
+        .x_o      (stage_x[i+1]),
+        .y_o      (stage_y[i+1]),
+        .dir_o    (dir_o[i])
+    );
+  end
+
+  // gain correction, partial products
+  localparam int unsigned SplitBits = (GainFrac + 1) / 2;
+  localparam int unsigned PartW = CordicW + GainFrac + 2 - SplitBits;
+  localparam logic signed [GainFrac+1-SplitBits:0] GainHigh = $signed(
+      {1'b0, GainInv[GainFrac:SplitBits]}
+  );
+  localparam logic signed [SplitBits:0] GainLow = $signed({1'b0, GainInv[SplitBits-1:0]});
+
+  logic part_valid_q;
+  logic part_vec_q;
+  logic [TagW-1:0] part_tag_q;
+  logic signed [PartW-1:0] part_x_high_q;
+  logic signed [PartW-1:0] part_x_low_q;
+  logic signed [PartW-1:0] part_y_high_q;
+  logic signed [PartW-1:0] part_y_low_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_valid_q <= 1'b0;
+      part_vec_q   <= 1'b0;
+      part_tag_q   <= '0;
+    end else if (clear_i) begin
+      part_valid_q <= 1'b0;
+      part_vec_q   <= 1'b0;
+      part_tag_q   <= '0;
+    end else if (en_i) begin
+      part_valid_q <= stage_valid[CordicIters];
+      part_vec_q   <= stage_vec[CordicIters];
+      part_tag_q   <= stage_tag[CordicIters];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      if (stage_ident[CordicIters]) begin
+        part_x_high_q <= PartW'(stage_x[CordicIters]) <<< (GainFrac - SplitBits);
+        part_y_high_q <= PartW'(stage_y[CordicIters]) <<< (GainFrac - SplitBits);
+        part_x_low_q  <= '0;
+        part_y_low_q  <= '0;
+      end else begin
+        part_x_high_q <= PartW'(stage_x[CordicIters]) * PartW'(GainHigh);
+        part_y_high_q <= PartW'(stage_y[CordicIters]) * PartW'(GainHigh);
+        part_x_low_q  <= PartW'(stage_x[CordicIters]) * PartW'(GainLow);
+        part_y_low_q  <= PartW'(stage_y[CordicIters]) * PartW'(GainLow);
+      end
+    end
+  end
+
+  // gain correction, sum
+  logic gain_valid_q;
+  logic gain_vec_q;
+  logic [TagW-1:0] gain_tag_q;
+  logic signed [ProdW-1:0] gain_x_q;
+  logic signed [ProdW-1:0] gain_y_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gain_valid_q <= 1'b0;
+      gain_vec_q   <= 1'b0;
+      gain_tag_q   <= '0;
+    end else if (clear_i) begin
+      gain_valid_q <= 1'b0;
+      gain_vec_q   <= 1'b0;
+      gain_tag_q   <= '0;
+    end else if (en_i) begin
+      gain_valid_q <= part_valid_q;
+      gain_vec_q   <= part_vec_q;
+      gain_tag_q   <= part_tag_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      gain_x_q <= (ProdW'(part_x_high_q) <<< SplitBits) + ProdW'(part_x_low_q);
+      gain_y_q <= (ProdW'(part_y_high_q) <<< SplitBits) + ProdW'(part_y_low_q);
+    end
+  end
+
+  // gain correction, round and saturate
+  function automatic logic signed [QrW-1:0] round_sat(logic signed [ProdW-1:0] value);
+    logic signed [ProdW-1:0] rounded;
+    rounded = (value + ProdW'(1 << (RoundShift - 1))) >>> RoundShift;
+    if (rounded > ProdW'(SatMax)) begin
+      return SatMax;
+    end else if (rounded < ProdW'(SatMin)) begin
+      return SatMin;
+    end
+    return QrW'(rounded);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_o <= 1'b0;
+      vec_o   <= 1'b0;
+      tag_o   <= '0;
+    end else if (clear_i) begin
+      valid_o <= 1'b0;
+      vec_o   <= 1'b0;
+      tag_o   <= '0;
+    end else if (en_i) begin
+      valid_o <= gain_valid_q;
+      vec_o   <= gain_vec_q;
+      tag_o   <= gain_tag_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      x_o <= round_sat(gain_x_q);
+      y_o <= round_sat(gain_y_q);
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_out_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> !$isunknown(
+      {x_o, y_o, tag_o}
+  ));
+
+  if (ExtCtrl) begin : gen_ext_check
+    a_rotate_only :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(valid_i && vec_i));
+  end
+`endif
+
+endmodule

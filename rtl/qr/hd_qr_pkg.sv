@@ -1,0 +1,52 @@
+package hd_qr_pkg;
+
+  import hd_pkg::*;
+
+  // cordic word
+  localparam int unsigned CordicIters = 18;
+  localparam int unsigned CordicGuard = 2;
+  localparam int unsigned CordicFrac = 2;
+  localparam int unsigned CordicW = QrW + CordicGuard + CordicFrac;
+  localparam int unsigned CordicLatency = CordicIters + 4;
+
+  // 1 / 1.6467602581 for 18 micro-rotations, in units of 2^-17
+  localparam int unsigned GainFrac = 17;
+  localparam logic [GainFrac:0] GainInv = 18'd79594;
+
+  // A stored entry is read one cycle ahead of its pipeline and written back from the pipeline
+  // output, so the same entry of the next row may enter no earlier than this.
+  localparam int unsigned FrameMin = CordicLatency + 2;
+
+  // identity columns enter at a quarter of full scale
+  localparam logic signed [QrW-1:0] IdentityValue = QrW'(1 << (QrW - 3));
+
+  localparam int unsigned ColW = 5;
+  localparam int unsigned KbW = 4;
+  localparam int unsigned FrameW = 6;
+
+  typedef struct packed {
+    logic [ColW-1:0] col;
+    logic first;
+    logic last;
+    logic row_end;
+    logic [KbW-1:0] kb;
+  } hd_qr_tag_t;
+
+  typedef struct packed {
+    logic valid;
+    hd_qr_tag_t tag;
+    hd_cplx20_t value;
+  } hd_qr_elem_t;
+
+  // finished row of one processor, written into its shadow row
+  typedef struct packed {
+    logic start;
+    logic write;
+    logic done;
+    logic row_ok;
+    logic [ColW-1:0] index;
+    logic [QrW-1:0] rdiag;
+    hd_cplx20_t value;
+  } hd_qr_shadow_wr_t;
+
+endpackage

@@ -1,0 +1,337 @@
+module hd_qr_proc
+  import hd_pkg::*;
+  import hd_qr_pkg::*;
+#(
+    parameter hd_cfg_t Cfg = HdCfgLarge,
+    parameter int unsigned Index = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+
+    input  logic stall_i,
+    input  logic stall_next_i,
+    output logic block_o,
+
+    input hd_qr_elem_t in_i,
+    input logic [QrW-1:0] floor_i,
+
+    output hd_qr_elem_t out_o,
+    output logic [QrW-1:0] floor_o,
+
+    input logic shadow_full_i,
+    output hd_qr_shadow_wr_t shadow_o
+);
+
+  localparam int unsigned Depth = Cfg.NumBasis - Index + Cfg.NumCh;
+  localparam int unsigned TagW = $bits(hd_qr_tag_t);
+  localparam int unsigned AddrW = $clog2(Depth);
+
+  logic en;
+  logic in_vec;
+  logic [QrW-1:0] floor_p1_q;
+  logic [QrW-1:0] floor_p2_q;
+  logic [QrW-1:0] floor_wb_q;
+
+  assign en = !stall_i;
+  assign in_vec = in_i.valid && (in_i.tag.col == ColW'(Index));
+
+  // phase vectoring and rotation
+  logic p1_valid;
+  logic p1_vec;
+  hd_qr_tag_t p1_tag;
+  logic signed [QrW-1:0] p1_x;
+  logic signed [QrW-1:0] p1_y;
+
+  // the phase pipeline steers only itself, so its control outputs stay open
+  /* verilator lint_off PINCONNECTEMPTY */
+  hd_qr_cordic #(
+      .TagW   (TagW),
+      .ExtCtrl(1'b0)
+  ) u_phase (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .en_i       (en),
+      .valid_i    (in_i.valid),
+      .vec_i      (in_vec),
+      .tag_i      (in_i.tag),
+      .x_i        (in_i.value.re),
+      .y_i        (in_i.value.im),
+      .floor_i    (floor_i),
+      .ext_neg_i  (1'b0),
+      .ext_ident_i(1'b0),
+      .ext_dir_i  ('0),
+      .neg_o      (),
+      .ident_o    (),
+      .dir_o      (),
+      .valid_o    (p1_valid),
+      .vec_o      (p1_vec),
+      .tag_o      (p1_tag),
+      .x_o        (p1_x),
+      .y_o        (p1_y)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // The floor is held in one register per pipeline section and loaded by the vectoring element.
+  // The next row cannot overwrite it early because every section is shorter than the frame.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      floor_p1_q <= '0;
+    end else if (clear_i) begin
+      floor_p1_q <= '0;
+    end else if (en && in_vec) begin
+      floor_p1_q <= floor_i;
+    end
+  end
+
+  // stored row of [R | Q^H]
+  logic signed [QrW-1:0] store_re[Depth];
+  logic signed [QrW-1:0] store_im[Depth];
+  logic [ColW-1:0] read_addr;
+  logic [AddrW-1:0] read_index;
+  logic [ColW-1:0] write_addr;
+  logic [AddrW-1:0] write_index;
+  logic signed [QrW-1:0] read_re;
+  logic signed [QrW-1:0] read_im;
+
+  assign read_addr  = p1_tag.col - ColW'(Index);
+  assign read_index = AddrW'(read_addr);
+
+  always_comb begin
+    read_re = '0;
+    read_im = '0;
+    for (int a = 0; a < Depth; a++) begin
+      if (!p1_tag.first && (read_addr == ColW'(a))) begin
+        read_re = store_re[a];
+        read_im = store_im[a];
+      end
+    end
+  end
+
+  // operand stage
+  logic e1_valid_q;
+  logic e1_vec_q;
+  hd_qr_tag_t e1_tag_q;
+  logic signed [QrW-1:0] e1_re_x_q;
+  logic signed [QrW-1:0] e1_re_y_q;
+  logic signed [QrW-1:0] e1_im_x_q;
+  logic signed [QrW-1:0] e1_im_y_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e1_valid_q <= 1'b0;
+      e1_vec_q   <= 1'b0;
+      e1_tag_q   <= '0;
+      floor_p2_q <= '0;
+    end else if (clear_i) begin
+      e1_valid_q <= 1'b0;
+      e1_vec_q   <= 1'b0;
+      e1_tag_q   <= '0;
+      floor_p2_q <= '0;
+    end else if (en) begin
+      e1_valid_q <= p1_valid;
+      e1_vec_q   <= p1_vec;
+      e1_tag_q   <= p1_tag;
+      if (p1_valid && p1_vec) begin
+        floor_p2_q <= floor_p1_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en) begin
+      e1_re_x_q <= read_re;
+      e1_re_y_q <= p1_x;
+      e1_im_x_q <= p1_vec ? '0 : read_im;
+      e1_im_y_q <= p1_vec ? '0 : p1_y;
+    end
+  end
+
+  // Givens rotation, real and imaginary parts
+  logic re_valid;
+  logic re_vec;
+  hd_qr_tag_t re_tag;
+  logic signed [QrW-1:0] re_x;
+  logic signed [QrW-1:0] re_y;
+  logic signed [QrW-1:0] im_x;
+  logic signed [QrW-1:0] im_y;
+  logic givens_neg;
+  logic givens_ident;
+  logic [CordicIters-1:0] givens_dir;
+
+  hd_qr_cordic #(
+      .TagW   (TagW),
+      .ExtCtrl(1'b0)
+  ) u_givens_re (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .en_i       (en),
+      .valid_i    (e1_valid_q),
+      .vec_i      (e1_vec_q),
+      .tag_i      (e1_tag_q),
+      .x_i        (e1_re_x_q),
+      .y_i        (e1_re_y_q),
+      .floor_i    (floor_p2_q),
+      .ext_neg_i  (1'b0),
+      .ext_ident_i(1'b0),
+      .ext_dir_i  ('0),
+      .neg_o      (givens_neg),
+      .ident_o    (givens_ident),
+      .dir_o      (givens_dir),
+      .valid_o    (re_valid),
+      .vec_o      (re_vec),
+      .tag_o      (re_tag),
+      .x_o        (re_x),
+      .y_o        (re_y)
+  );
+
+  // the imaginary part runs in lockstep with the real part and takes its control and tag
+  /* verilator lint_off PINCONNECTEMPTY */
+  hd_qr_cordic #(
+      .TagW   (1),
+      .ExtCtrl(1'b1)
+  ) u_givens_im (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .en_i       (en),
+      .valid_i    (e1_valid_q),
+      .vec_i      (1'b0),
+      .tag_i      (1'b0),
+      .x_i        (e1_im_x_q),
+      .y_i        (e1_im_y_q),
+      .floor_i    ('0),
+      .ext_neg_i  (givens_neg),
+      .ext_ident_i(givens_ident),
+      .ext_dir_i  (givens_dir),
+      .neg_o      (),
+      .ident_o    (),
+      .dir_o      (),
+      .valid_o    (),
+      .vec_o      (),
+      .tag_o      (),
+      .x_o        (im_x),
+      .y_o        (im_y)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // write back
+  logic wb_store;
+  logic wb_start;
+  logic rdiag_ok;
+  logic row_ok_q;
+  logic [QrW-1:0] rdiag;
+
+  assign write_addr = re_tag.col - ColW'(Index);
+  assign write_index = AddrW'(write_addr);
+  assign rdiag = re_x[QrW-1] ? '0 : re_x;
+  assign rdiag_ok = (rdiag >= floor_p2_q);
+  assign wb_store = en && re_valid && !re_tag.last && (write_addr < ColW'(Depth));
+  assign wb_start = en && re_valid && re_vec && re_tag.last;
+
+  always_ff @(posedge clk_i) begin
+    if (wb_store) begin
+      store_re[write_index] <= re_x;
+      store_im[write_index] <= im_x;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_ok_q   <= 1'b0;
+      floor_wb_q <= '0;
+    end else if (clear_i) begin
+      row_ok_q   <= 1'b0;
+      floor_wb_q <= '0;
+    end else if (en && re_valid && re_vec) begin
+      row_ok_q   <= rdiag_ok;
+      floor_wb_q <= floor_p2_q;
+    end
+  end
+
+  // shadow row
+  assign block_o = shadow_full_i && re_valid && re_vec && re_tag.last;
+
+  always_comb begin
+    shadow_o.start  = wb_start;
+    shadow_o.write  = en && re_valid && re_tag.last && (re_tag.col >= ColW'(Cfg.NumBasis));
+    shadow_o.done   = en && re_valid && re_tag.last && re_tag.row_end;
+    shadow_o.row_ok = re_vec ? rdiag_ok : row_ok_q;
+    shadow_o.index  = re_tag.col - ColW'(Cfg.NumBasis);
+    shadow_o.rdiag  = rdiag;
+    shadow_o.value  = '{re: re_x, im: im_x};
+  end
+
+  // residual row to the next processor
+  logic forward;
+
+  assign forward = re_valid && !re_vec && (re_tag.kb > KbW'(Index + 1));
+
+  logic out_valid_q;
+  hd_qr_tag_t out_tag_q;
+  hd_cplx20_t out_value_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_tag_q   <= '0;
+    end else if (clear_i) begin
+      out_valid_q <= 1'b0;
+      out_tag_q   <= '0;
+    end else if (!stall_next_i) begin
+      out_valid_q <= en && forward;
+      if (en) begin
+        out_tag_q <= re_tag;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!stall_next_i && en) begin
+      out_value_q <= '{re: re_y, im: im_y};
+    end
+  end
+
+  assign out_o   = '{valid: out_valid_q, tag: out_tag_q, value: out_value_q};
+
+  assign floor_o = floor_wb_q;
+
+`ifndef SYNTHESIS
+  // every stored entry is written back before the next row reads it
+  logic [Depth-1:0] pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+    end else if (clear_i) begin
+      pending_q <= '0;
+    end else if (en) begin
+      if (re_valid && (write_addr < ColW'(Depth))) begin
+        pending_q[write_index] <= 1'b0;
+      end
+      if (p1_valid && (read_addr < ColW'(Depth))) begin
+        pending_q[read_index] <= 1'b1;
+      end
+    end
+  end
+
+  a_recurrence :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    en && p1_valid && !p1_tag.first && (read_addr < ColW'(Depth)) |-> !pending_q[read_index]);
+
+  a_col_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    in_i.valid |-> (in_i.tag.col - ColW'(Index)) < ColW'(Depth));
+
+  a_out_col :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    out_o.valid |-> out_o.tag.col > ColW'(Index));
+
+  a_shadow_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    re_valid && re_tag.last && !re_vec |-> !shadow_full_i);
+`endif
+
+endmodule
