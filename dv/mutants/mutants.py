@@ -1,0 +1,190 @@
+#!/usr/bin/env python3
+"""Planted-fault runs. The rows of mutants.tsv are deliberate test bugs: each
+is applied to a copy of the repository, never to the product, and the named
+test must fail on that copy."""
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+
+UNITS = ["jobs", "axi", "e2e", "cond", "cov", "qr", "cb", "match", "peak", "safety", "alive"]
+
+# fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    (" == ", " != "),
+    (" != ", " == "),
+    (" && ", " || "),
+    (" || ", " && "),
+    (" >= ", " > "),
+    (" > ", " >= "),
+    (" < ", " <= "),
+    (" + ", " - "),
+    (" - ", " + "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    ("(!", "("),
+    ("~", ""),
+]
+
+CONTROL = re.compile(r"valid|ready|state|count|ptr|credit|busy|enable|idle|first|last|pending|full|empty|\bif\b")
+
+
+def candidate_lines(path):
+    skip = 0
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            stripped = text.strip()
+            if stripped.startswith("`ifndef SYNTHESIS"):
+                skip += 1
+            if skip:
+                if stripped.startswith("`endif"):
+                    skip -= 1
+                continue
+            if stripped.startswith("//") or not stripped:
+                continue
+            if re.match(r"(localparam|parameter|typedef|logic|input|output|import)\b", stripped):
+                continue
+            for old, new in OPERATORS:
+                if old in text.split("//")[0]:
+                    yield number, text.rstrip("\n"), old, new
+                    break
+
+
+def draw(args):
+    if os.path.exists(TABLE) and not args.add:
+        sys.exit("mutants.tsv exists: rows are only added (--add)")
+    rows = []
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            rows = list(csv.DictReader(handle, delimiter="\t"))
+    taken = {(row["file"], row["line"]) for row in rows}
+    pools = {"control": [], "other": []}
+    for unit in UNITS:
+        folder = os.path.join(ROOT, "rtl", unit)
+        for name in sorted(os.listdir(folder)):
+            path = os.path.join("rtl", unit, name)
+            for number, text, old, new in candidate_lines(os.path.join(ROOT, path)):
+                if (path, str(number)) in taken:
+                    continue
+                kind = "control" if CONTROL.search(text) else "other"
+                pools[kind].append("\t".join([unit, kind, path, str(number), old, new]))
+    drawn = []
+    for kind in ("control", "other"):
+        seed = f"{args.seed}-{kind}"
+        result = subprocess.run(
+            ["bash", "-c", f"shuf -n {args.count // 2} --random-source=<(yes '{seed}')"],
+            input="\n".join(pools[kind]) + "\n", capture_output=True, text=True, check=True)
+        drawn += [line.split("\t") for line in result.stdout.splitlines() if line]
+    next_id = len(rows) + 1
+    for unit, kind, path, number, old, new in drawn:
+        with open(os.path.join(ROOT, path)) as handle:
+            text = handle.read().splitlines()[int(number) - 1]
+        rows.append({"id": f"M{next_id:02d}", "unit": unit, "kind": kind, "file": path, "line": number,
+                     "old": text.strip(), "new": text.strip().replace(old, new, 1),
+                     "test": default_test(unit)})
+        next_id += 1
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def default_test(unit):
+    own = {"axi": "unit-axi", "e2e": "unit-e2e", "qr": "unit-qr", "peak": "unit-peak", "match": "unit-match",
+           "safety": "unit-safety", "alive": "unit-safety", "cond": "unit-front", "cov": "unit-front",
+           "cb": "unit-front", "jobs": "unit-jobs"}
+    return own[unit]
+
+
+def test_command(test, build):
+    if test.startswith("unit-"):
+        return ["bash", f"dv/unit/{test[5:]}/run.sh", build]
+    return ["bash", "dv/run.sh", test, build]
+
+
+def run_one(row, build):
+    work = os.path.join(ROOT, "build", "mutants", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
+    path = os.path.join(work, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "line gone"
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    log = os.path.join(work, "mutant.log")
+    with open(log, "w") as handle:
+        try:
+            result = subprocess.run(test_command(row["test"], build), cwd=work, stdout=handle,
+                                    stderr=subprocess.STDOUT, timeout=1800)
+        except subprocess.TimeoutExpired:
+            return row, "time-out"
+    with open(log) as handle:
+        text = handle.read()
+    # a build error or a time-out is never a kill
+    if "%Error: Exiting due to" in text or re.search(r"\.cpp:\d+:\d+: error:", text):
+        verdict = "build error"
+    elif result.returncode == 0:
+        verdict = "survived"
+    else:
+        verdict = "killed"
+    return row, verdict
+
+
+def run(args):
+    with open(TABLE) as handle:
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    waived = {}
+    waiver_file = os.path.join(ROOT, "dv", "mutants", "waived.tsv")
+    if os.path.exists(waiver_file):
+        with open(waiver_file) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    key, reason = line.rstrip("\n").split("\t", 1)
+                    waived[key] = reason
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only]
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda row: run_one(row, args.build), rows))
+    passed = failed = 0
+    for row, verdict in results:
+        ok = verdict == "killed" or (verdict == "survived" and row["id"] in waived)
+        note = f" (waived: {waived[row['id']]})" if verdict == "survived" and row["id"] in waived else ""
+        print(f"{'PASS' if ok else 'FAIL'} mutant-{row['id']} {row['file']}:{row['line']} {verdict}{note}")
+        passed += ok
+        failed += not ok
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--seed", default="herder-doa")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--add", action="store_true")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--build", default="small")
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    run_parser.add_argument("only", nargs="*")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
