@@ -77,13 +77,13 @@ def draw(args):
                 kind = "control" if CONTROL.search(text) else "other"
                 pools[kind].append("\t".join([unit, kind, path, str(number), old, new]))
     drawn = []
-    for kind in ("control", "other"):
+    for kind in args.kinds:
         seed = f"{args.seed}-{kind}"
         result = subprocess.run(
-            ["bash", "-c", f"shuf -n {args.count // 2} --random-source=<(yes '{seed}')"],
+            ["bash", "-c", f"shuf -n {args.count // len(args.kinds)} --random-source=<(yes '{seed}')"],
             input="\n".join(pools[kind]) + "\n", capture_output=True, text=True, check=True)
         drawn += [line.split("\t") for line in result.stdout.splitlines() if line]
-    next_id = len(rows) + 1
+    next_id = max([int(row["id"][1:]) for row in rows], default=0) + 1
     for unit, kind, path, number, old, new in drawn:
         with open(os.path.join(ROOT, path)) as handle:
             text = handle.read().splitlines()[int(number) - 1]
@@ -175,6 +175,7 @@ def main():
     draw_parser.add_argument("--seed", default="herder-doa")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--add", action="store_true")
+    draw_parser.add_argument("--kinds", nargs="+", default=["control", "other"])
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default="small")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
