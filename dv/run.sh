@@ -1,0 +1,73 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+if [ $# -lt 2 ]; then
+  echo "usage: dv/run.sh TEST BUILD [SIMULATOR]" >&2
+  exit 2
+fi
+
+test_name=$1
+build=$2
+simulator=${3:-verilator}
+seed=${SEED:-1}
+root=$(cd "$(dirname "$0")/.." && pwd)
+out=$root/build/verif/$build
+mkdir -p "$out"
+cd "$root"
+
+# file list for the build
+filelist=$out/files.f
+{
+  [ "$build" = small ] && echo "+define+HD_SMALL"
+  # unit packages and split units may land before the list names them
+  grep '/pkg/' rtl/hd_doa.f
+  for file in rtl/*/*_pkg.sv; do grep -qx "$file" rtl/hd_doa.f || echo "$file"; done
+  grep -v '/pkg/' rtl/hd_doa.f
+  for dir in rtl/*/; do echo "-y ${dir%/}"; done
+  echo "-f dv/tb/hd_tb.f"
+} > "$filelist.$$"
+cmp -s "$filelist.$$" "$filelist" || mv "$filelist.$$" "$filelist"
+rm -f "$filelist.$$"
+
+# large runs take their scenes from the generator at test time
+plusargs=(+TEST="$test_name")
+case $test_name in
+  throughput | accuracy)
+    jobs=${JOBS:-200}
+    python3 dv/scripts/hd_scene.py --build "$build" --jobs "$jobs" --seed "$seed" \
+      --out "$out/scenes_${test_name}_$jobs.txt"
+    plusargs+=(+CASES="$out/scenes_${test_name}_$jobs.txt" +JOBS="$jobs" +TIMEOUT=$((jobs * 5000 + 500000)))
+    ;;
+esac
+read -r -a extra <<< "${PLUSARGS:-}"
+plusargs+=("${extra[@]}")
+log=$out/${test_name}_${simulator}_$seed.log
+
+if [ "$simulator" = verilator ]; then
+  binary=$out/obj/Vtb
+  sources=$(grep -v '^[+-]' "$filelist"; cat dv/tb/hd_tb.f | grep -v '^[+-]')
+  if [ ! -x "$binary" ] || [ -n "$(find $sources dv/tb "$filelist" -newer "$binary" 2>/dev/null | head -1)" ]; then
+    verilator --binary --timing --assert -j "$(nproc)" --top-module tb -f "$filelist" \
+      --x-assign unique --x-initial unique --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+      -Mdir "$out/obj" -o Vtb > "$out/build.log" 2>&1 || { tail -40 "$out/build.log"; exit 1; }
+  fi
+  status=0
+  "$binary" +verilator+seed+"$seed" +verilator+rand+reset+2 +verilator+error+limit+1000 \
+    "${plusargs[@]}" > "$log" 2>&1 || status=$?
+else
+  # another simulator is called as \$SIM_CMD_<name> FILELIST SEED PLUSARGS...
+  command_var=SIM_CMD_$simulator
+  if [ -z "${!command_var:-}" ]; then
+    echo "set $command_var to run the simulator $simulator" >&2
+    exit 2
+  fi
+  status=0
+  ${!command_var} "$filelist" "$seed" "${plusargs[@]}" > "$log" 2>&1 || status=$?
+fi
+
+grep -E "^(ERROR|note|accuracy|throughput|latency|TEST)" "$log" | tail -30 || true
+if [ "$status" -ne 0 ] || ! grep -q "^TEST PASSED" "$log"; then
+  echo "FAIL $test_name $build ($log)"
+  exit 1
+fi
+echo "PASS $test_name $build"

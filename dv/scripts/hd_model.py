@@ -1,0 +1,150 @@
+"""Floating-point reference of the estimator datapath."""
+
+import numpy as np
+import scipy.linalg
+
+MARGIN = 10 ** (0.5 / 10)
+
+
+def block_exponent(samples):
+    peak = int(max(np.abs(samples.real).max(), np.abs(samples.imag).max()))
+    for exponent in range(-8, 4):
+        if peak * 2.0 ** (-exponent) <= 32767:
+            return exponent
+    return 3
+
+
+def covariance(samples, num_ch, num_sub):
+    """samples is L x V complex, returns the N x N covariance over L x S vectors."""
+    cov = np.zeros((num_ch, num_ch), dtype=complex)
+    for sub in range(num_sub):
+        block = samples[:, sub:sub + num_ch]
+        cov += block.T @ block.conj()
+    return cov
+
+
+def basis(cov, num_basis, fb_en):
+    n = cov.shape[0]
+    if fb_en:
+        flipped = np.conj(cov[::-1, ::-1])
+        out = (cov[:, :num_basis] + flipped[:, :num_basis]) / 2
+    else:
+        out = cov[:, :num_basis].copy()
+    top = max(np.abs(out.real).max(), np.abs(out.imag).max())
+    if top > 0:
+        # scale the largest part into [2^15, 2^16) as the hardware does
+        out *= 2.0 ** (15 - np.floor(np.log2(top)))
+    return out
+
+
+def orthonormalize(b, rank_frac, rank_floor):
+    """QR column by column, dropping a column whose r_kk is below the floor."""
+    kept = []
+    rdiag = []
+    q = np.zeros((b.shape[0], 0), dtype=complex)
+    for k in range(b.shape[1]):
+        trial = kept + [k]
+        q_trial, r_trial = scipy.linalg.qr(b[:, trial], mode="economic")
+        r_kk = abs(r_trial[-1, -1])
+        rdiag.append(r_kk)
+        if r_kk >= rank_floor and r_kk > 0:
+            kept = trial
+            q = q_trial
+    top = max(rdiag) if rdiag else 0.0
+    limit = rank_frac / 65536.0 * top
+    rank = sum(1 for r in rdiag if r >= rank_floor and r >= limit and r > 0)
+    # a column near the floor may be kept or dropped, and a rank near a limit may go either way
+    floor_clear = all(not 0.8 * rank_floor <= r <= 1.25 * rank_floor for r in rdiag)
+    rank_clear = floor_clear and all(not 0.8 * limit <= r <= 1.25 * limit for r in rdiag)
+    orthonormalize.kept = kept
+    return q, rank, rank_clear, floor_clear
+
+
+def weak_columns(b, q, rank_floor):
+    """Columns of q whose r_kk lies below eight times the floor."""
+    kept = orthonormalize.kept
+    r = np.abs(np.diag(q.conj().T @ b[:, kept])) if kept else []
+    return [k for k, value in enumerate(r) if value < 8 * rank_floor]
+
+
+def scores(q, codebook, num_ch, cw_count):
+    words = codebook[:cw_count, :num_ch]
+    proj = q.conj().T @ words.T
+    return np.sum(np.abs(proj) ** 2, axis=0)
+
+
+def find_peaks(score, num_angles, thr_frac):
+    count = len(score)
+    top = score.max() if count else 0.0
+    threshold = top * thr_frac / 65536.0
+    candidates = []
+    start = 0
+    while start < count:
+        end = start
+        while end + 1 < count and score[end + 1] == score[start]:
+            end += 1
+        left = score[start - 1] if start > 0 else -np.inf
+        right = score[end + 1] if end + 1 < count else -np.inf
+        if left < score[start] and right < score[start]:
+            width = end - start + 1
+            centre = start + (width - 1) // 2
+            candidates.append((score[start], centre, width))
+        start = end + 1
+    candidates.sort(key=lambda c: (-c[0], c[1]))
+    above = [c for c in candidates if c[0] >= threshold]
+    chosen = above[:num_angles]
+    rest = [c for c in candidates if c not in chosen]
+
+    clear = all(c[0] >= threshold * MARGIN for c in chosen)
+    if rest:
+        best = rest[0][0]
+        if chosen and best * MARGIN > chosen[-1][0]:
+            clear = False
+        if len(chosen) < num_angles and best * MARGIN > threshold:
+            clear = False
+
+    peaks = []
+    for value, index, width in chosen:
+        edge = index == 0 or index == count - 1
+        if edge:
+            offset = 0.0
+        elif width > 1:
+            offset = 0.0 if width % 2 else 0.5
+        else:
+            lower, upper = score[index - 1], score[index + 1]
+            denom = 2 * (lower - 2 * value + upper)
+            offset = 0.0 if denom == 0 else (lower - upper) / denom
+            offset = min(0.5, max(-0.5, offset))
+        # a peak this close to the midpoint can round to either codeword
+        if width == 1 and abs(offset) > 0.375:
+            clear = False
+        peaks.append((index, offset, edge))
+    return peaks, clear
+
+
+def estimate(samples, codebook, job, rank_frac=0x100, rank_floor=0x40):
+    exponent = block_exponent(samples)
+    cov = covariance(samples, job["num_ch"], job["num_sub"])
+    b = basis(cov, job["num_basis"], job["fb_en"])
+    q, rank, rank_clear, floor_clear = orthonormalize(b, rank_frac, rank_floor)
+    result = {
+        "exponent": exponent,
+        "rank": rank,
+        "rank_clear": rank_clear,
+        "peaks": [],
+        "clear": True,
+    }
+    if rank == 0:
+        return result
+    s = scores(q, codebook, job["num_ch"], job["cw_count"])
+    peaks, clear = find_peaks(s, job["num_angles"], job["thr_frac"])
+    # columns barely above the floor are mostly rounding noise in 20 bits, so the peaks must not
+    # depend on them
+    strong = [k for k in range(q.shape[1]) if k not in weak_columns(b, q, rank_floor)]
+    if len(strong) < q.shape[1] and strong:
+        robust, _ = find_peaks(scores(q[:, strong], codebook, job["num_ch"], job["cw_count"]),
+                               job["num_angles"], job["thr_frac"])
+        clear = clear and sorted(p[0] for p in robust) == sorted(p[0] for p in peaks)
+    result["peaks"] = peaks
+    result["clear"] = clear and floor_clear
+    return result

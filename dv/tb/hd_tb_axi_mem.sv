@@ -1,0 +1,315 @@
+module hd_tb_axi_mem #(
+    parameter int unsigned DataW = 128,
+    parameter type axi_req_t = hd_pkg::hd_axi128_req_t,
+    parameter type axi_rsp_t = hd_pkg::hd_axi128_rsp_t
+) (
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  axi_req_t req_i,
+    output axi_rsp_t rsp_o
+);
+  import hd_pkg::*;
+  import hd_tb_pkg::*;
+
+  localparam int unsigned Bytes = DataW / 8;
+  localparam int unsigned NumIds = 16;
+
+  typedef struct {
+    logic [3:0] id;
+    longint unsigned addr;
+    int unsigned beats;
+    int unsigned sent;
+    longint unsigned ready_at;
+  } read_t;
+
+  typedef struct {
+    logic [3:0] id;
+    longint unsigned addr;
+    int unsigned beats;
+  } write_t;
+
+  typedef struct {
+    logic [3:0] id;
+    logic [1:0] resp;
+    longint unsigned ready_at;
+  } resp_t;
+
+  typedef struct {
+    longint unsigned addr;
+    logic [1:0] resp;
+    longint unsigned cycle;
+    bytes_t data;
+  } record_t;
+
+  // storage, one bus word per entry
+  logic [DataW-1:0] mem[longint unsigned];
+
+  // settings
+  int unsigned latency_min = 100;
+  int unsigned latency_max = 400;
+  int unsigned ar_ready_percent = 90;
+  int unsigned aw_ready_percent = 70;
+  int unsigned w_ready_percent = 70;
+  int unsigned b_delay_max = 20;
+  logic [1:0] read_error[longint unsigned];
+  int write_errors[longint unsigned];
+  bit marked_beats[longint unsigned];
+
+  // observations
+  longint unsigned cycle = 0;
+  longint unsigned mark_cycle = 0;
+  int unsigned mark_count = 0;
+  int unsigned reads_outstanding = 0;
+  int unsigned reads_accepted = 0;
+  int unsigned writes_accepted = 0;
+  longint unsigned last_ar_cycle = 0;
+  longint unsigned last_aw_cycle = 0;
+  longint unsigned last_r_cycle[NumIds];
+  record_t records[$];
+  longint unsigned records_cycle = 0;
+  longint unsigned beat_cycle[longint unsigned];
+  int unsigned stray_r = 0;
+  int unsigned stray_b = 0;
+  logic [3:0] stray_id = 4'd15;
+
+  read_t reads[$];
+  write_t writes[$];
+  logic [DataW-1:0] wdata[$];
+  int unsigned wlengths[$];
+  resp_t responses[$];
+  logic [DataW-1:0] burst_data[$];
+
+  function automatic void write_bytes(longint unsigned addr, bytes_t data);
+    foreach (data[i]) begin
+      longint unsigned byte_addr = addr + longint'(i);
+      longint unsigned word = byte_addr / Bytes;
+      int lane = int'(byte_addr % Bytes);
+      logic [DataW-1:0] value = mem.exists(word) ? mem[word] : '0;
+      value[8*lane+:8] = data[i];
+      mem[word] = value;
+    end
+  endfunction
+
+  function automatic byte unsigned read_byte(longint unsigned addr);
+    longint unsigned word = addr / Bytes;
+    if (!mem.exists(word)) return 8'h00;
+    return mem[word][8*(addr%Bytes)+:8];
+  endfunction
+
+  function automatic bytes_t read_bytes(longint unsigned addr, int count);
+    bytes_t data;
+    for (int i = 0; i < count; i++) data.push_back(read_byte(addr + longint'(i)));
+    return data;
+  endfunction
+
+  function automatic void flip_byte(longint unsigned addr, byte unsigned mask);
+    bytes_t data;
+    data.push_back(read_byte(addr) ^ mask);
+    write_bytes(addr, data);
+  endfunction
+
+  function automatic void mark_beat(longint unsigned addr);
+    marked_beats[addr&~longint'(Bytes-1)] = 1;
+  endfunction
+
+  function automatic void set_read_error(longint unsigned addr, logic [1:0] resp);
+    read_error[addr&~longint'(Bytes-1)] = resp;
+  endfunction
+
+  function automatic int unsigned outstanding();
+    return writes.size() + responses.size() + reads.size();
+  endfunction
+
+  function automatic void drop_all();
+    reads.delete();
+    writes.delete();
+    wdata.delete();
+    wlengths.delete();
+    burst_data.delete();
+    responses.delete();
+    reads_outstanding = 0;
+  endfunction
+
+  function automatic logic [DataW-1:0] word_at(longint unsigned addr);
+    return mem.exists(addr / Bytes) ? mem[addr/Bytes] : '0;
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  function automatic void check_ax(hd_axi_ax_t ax, string channel);
+    longint unsigned last = ax.addr + longint'((ax.len + 1) * Bytes) - 1;
+    if (ax.burst != 2'b01) fail($sformatf("%s burst type %0d", channel, ax.burst));
+    if (ax.size != 3'($clog2(Bytes))) fail($sformatf("%s size %0d", channel, ax.size));
+    if (ax.len >= AxiMaxBurstBeats) fail($sformatf("%s length %0d beats", channel, ax.len + 1));
+    if (ax.addr % Bytes != 0) fail($sformatf("%s address %010x unaligned", channel, ax.addr));
+    if ((ax.addr >> 12) != (last >> 12))
+      fail($sformatf("%s burst at %010x crosses 4 KB", channel, ax.addr));
+    if (ax.lock || ax.cache != 0 || ax.prot != 0 || ax.qos != 0)
+      fail($sformatf("%s attributes", channel));
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_o <= '0;
+      drop_all();
+    end else begin
+      automatic logic r_taken, b_taken;
+      cycle++;
+
+      // read addresses
+      if (req_i.ar_valid && rsp_o.ar_ready) begin
+        automatic read_t read;
+        check_ax(req_i.ar, "AR");
+        if ($isunknown(req_i.ar)) fail($sformatf("AR with unknown fields %p", req_i.ar));
+        read.id = req_i.ar.id;
+        read.addr = req_i.ar.addr;
+        read.beats = req_i.ar.len + 1;
+        read.sent = 0;
+        read.ready_at = cycle + $urandom_range(latency_max, latency_min);
+        reads.push_back(read);
+        reads_outstanding++;
+        reads_accepted++;
+        last_ar_cycle = cycle;
+        if (reads_outstanding > AxiMaxOutstanding)
+          fail($sformatf("%0d reads outstanding", reads_outstanding));
+      end
+      rsp_o.ar_ready <= chance(ar_ready_percent);
+
+      // read data, interleaved across ids
+      r_taken = rsp_o.r_valid && req_i.r_ready;
+      if (rsp_o.r_valid && !req_i.r_ready)
+        fail($sformatf(
+             "r_ready low while r_valid (id %0d, %0d reads outstanding)",
+             rsp_o.r_id,
+             reads_outstanding
+             ));
+      if (!rsp_o.r_valid || r_taken) begin
+        automatic int ready[$];
+        automatic bit [NumIds-1:0] stray_busy = '0;
+        automatic bit [NumIds-1:0] id_seen = '0;
+        rsp_o.r_valid <= 1'b0;
+        foreach (reads[i]) begin
+          stray_busy[reads[i].id] = 1'b1;
+          if (!id_seen[reads[i].id]) begin
+            id_seen[reads[i].id] = 1'b1;
+            if (reads[i].ready_at <= cycle) ready.push_back(i);
+          end
+        end
+        if (stray_r > 0 && !stray_busy[stray_id]) begin
+          stray_r--;
+          mark_cycle = cycle;
+          mark_count++;
+          rsp_o.r_valid <= 1'b1;
+          rsp_o.r_id <= stray_id;
+          rsp_o.r_resp <= AxiRespOkay;
+          rsp_o.r_last <= 1'b1;
+          rsp_o.r_data <= '0;
+        end else if (ready.size() > 0) begin
+          automatic int pick = ready[$urandom_range(ready.size()-1)];
+          automatic read_t read = reads[pick];
+          automatic longint unsigned addr = read.addr + longint'(read.sent * Bytes);
+          automatic logic [1:0] resp = read_error.exists(addr) ? read_error[addr] : AxiRespOkay;
+          rsp_o.r_valid <= 1'b1;
+          rsp_o.r_id <= read.id;
+          rsp_o.r_data <= word_at(addr);
+          rsp_o.r_resp <= resp;
+          rsp_o.r_last <= read.sent + 1 == read.beats;
+          if (resp != AxiRespOkay || marked_beats.exists(addr)) begin
+            mark_cycle = cycle;
+            mark_count++;
+            read_error.delete(addr);
+            marked_beats.delete(addr);
+          end
+          last_r_cycle[read.id] = cycle;
+          if (read.id >= StreamSnap0 && read.id < StreamSnap0 + NumRings) beat_cycle[addr] = cycle;
+          read.sent++;
+          if (read.sent == read.beats) begin
+            reads.delete(pick);
+            reads_outstanding--;
+          end else begin
+            reads[pick] = read;
+          end
+        end
+      end
+
+      // write address and data
+      if (req_i.aw_valid && rsp_o.aw_ready) begin
+        automatic write_t write;
+        check_ax(req_i.aw, "AW");
+        write.id = req_i.aw.id;
+        write.addr = req_i.aw.addr;
+        write.beats = req_i.aw.len + 1;
+        writes.push_back(write);
+        writes_accepted++;
+        last_aw_cycle = cycle;
+      end
+      rsp_o.aw_ready <= chance(aw_ready_percent);
+
+      if (req_i.w_valid && rsp_o.w_ready) begin
+        if (!(&req_i.w_strb)) fail("write strobes not all set");
+        burst_data.push_back(req_i.w_data);
+        if (req_i.w_last) begin
+          foreach (burst_data[i]) wdata.push_back(burst_data[i]);
+          wlengths.push_back(burst_data.size());
+          burst_data.delete();
+        end
+      end
+      rsp_o.w_ready <= chance(w_ready_percent);
+
+      // pair a complete burst with its address
+      if (writes.size() > 0 && wlengths.size() > 0) begin
+        automatic write_t write = writes.pop_front();
+        automatic int unsigned length = wlengths.pop_front();
+        automatic record_t record;
+        automatic resp_t response;
+        if (length != write.beats)
+          fail($sformatf("W burst of %0d beats for AW of %0d", length, write.beats));
+        for (int i = 0; i < length; i++) begin
+          automatic logic [DataW-1:0] beat = wdata.pop_front();
+          for (int b = 0; b < Bytes; b++) record.data.push_back(beat[8*b+:8]);
+        end
+        record.addr  = write.addr;
+        record.cycle = cycle;
+        record.resp  = AxiRespOkay;
+        if (write_errors.exists(write.addr) && write_errors[write.addr] > 0) begin
+          write_errors[write.addr]--;
+          record.resp = AxiRespSlvErr;
+        end
+        if (record.resp == AxiRespOkay) write_bytes(write.addr, record.data);
+        records.push_back(record);
+        response.id = write.id;
+        response.resp = record.resp;
+        response.ready_at = cycle + $urandom_range(b_delay_max, 1);
+        responses.push_back(response);
+      end
+
+      // write responses, in order
+      b_taken = rsp_o.b_valid && req_i.b_ready;
+      if (!rsp_o.b_valid || b_taken) begin
+        rsp_o.b_valid <= 1'b0;
+        if (stray_b > 0 && responses.size() == 0 && writes.size() == 0) begin
+          stray_b--;
+          mark_cycle = cycle;
+          mark_count++;
+          rsp_o.b_valid <= 1'b1;
+          rsp_o.b_id <= stray_id;
+          rsp_o.b_resp <= AxiRespOkay;
+        end else if (responses.size() > 0) begin
+          if (responses[0].ready_at <= cycle) begin
+            automatic resp_t response = responses.pop_front();
+            rsp_o.b_valid <= 1'b1;
+            rsp_o.b_id <= response.id;
+            rsp_o.b_resp <= response.resp;
+            if (response.resp != AxiRespOkay) begin
+              mark_cycle = cycle;
+              mark_count++;
+            end
+          end
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,502 @@
+package hd_tb_pkg;
+
+  import hd_pkg::*;
+
+  typedef byte unsigned bytes_t[$];
+
+  int unsigned error_count = 0;
+
+  typedef enum int {
+    CorruptNone,
+    CorruptCrc,
+    CorruptReplay,
+    CorruptId,
+    CorruptLength,
+    CorruptReadError
+  } corrupt_e;
+
+  // a job for the host to place in its ring
+  class hd_submit_request;
+    int ring;
+    hd_desc_t desc;
+    logic [7:0] expect_fault;
+    corrupt_e desc_corrupt;
+    corrupt_e snap_corrupt;
+    int desc_counter_set;
+    int snap_counter_set;
+    bit publish;
+    int snap_misalign;
+  endclass
+
+  function automatic void fail(string message);
+    error_count++;
+    $display("ERROR @%0t: %s", $time, message);
+  endfunction
+
+  // crc-32 of ieee 802.3, reflected, as zlib computes it
+  function automatic logic [31:0] crc32(const ref bytes_t data);
+    /* verilator no_inline_task */
+    logic [31:0] crc = 32'hFFFF_FFFF;
+    foreach (data[i]) begin
+      crc ^= 32'(data[i]);
+      for (int bit_index = 0; bit_index < 8; bit_index++) begin
+        crc = crc[0] ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
+      end
+    end
+    return ~crc;
+  endfunction
+
+  function automatic void put_le(ref bytes_t data, input int offset, input logic [31:0] value,
+                                 input int size);
+    /* verilator no_inline_task */
+    for (int i = 0; i < size; i++) data[offset+i] = value[8*i+:8];
+  endfunction
+
+  function automatic logic [31:0] get_le(const ref bytes_t data, input int offset, input int size);
+    /* verilator no_inline_task */
+    logic [31:0] value = '0;
+    for (int i = 0; i < size; i++) value[8*i+:8] = data[offset+i];
+    return value;
+  endfunction
+
+  // header and crc in front of a payload
+  function automatic bytes_t make_object(logic [31:0] data_id, logic [15:0] counter,
+                                         logic [15:0] length, const ref bytes_t payload);
+    /* verilator no_inline_task */
+    bytes_t object;
+    for (int i = 0; i < 16; i++) object.push_back(8'h00);
+    put_le(object, 0, data_id, 4);
+    put_le(object, 4, 32'(counter), 2);
+    put_le(object, 6, 32'(length), 2);
+    foreach (payload[i]) object.push_back(payload[i]);
+    put_le(object, 12, crc32(object), 4);
+    return object;
+  endfunction
+
+  function automatic bytes_t words_to_bytes(const ref logic [31:0] words[$]);
+    /* verilator no_inline_task */
+    bytes_t data;
+    foreach (words[i]) for (int b = 0; b < 4; b++) data.push_back(words[i][8*b+:8]);
+    return data;
+  endfunction
+
+  // host side of apb
+  class hd_apb_host;
+    virtual hd_tb_apb_if bus;
+    semaphore lock;
+
+    function new(virtual hd_tb_apb_if bus);
+      this.bus = bus;
+      lock = new(1);
+    endfunction
+
+    task automatic access (input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                           output logic [31:0] rdata, output bit error);
+      hd_apb_req_t req = '0;
+      int waited = 0;
+      lock.get(1);
+      @(posedge bus.clk_i);
+      req.psel   = 1'b1;
+      req.pwrite = write;
+      req.paddr  = addr;
+      req.pwdata = wdata;
+      req.pstrb  = write ? 4'hF : 4'h0;
+      bus.req <= req;
+      @(posedge bus.clk_i);
+      req.penable = 1'b1;
+      bus.req <= req;
+      forever begin
+        @(posedge bus.clk_i);
+        if (bus.rsp.pready) break;
+        waited++;
+        if (waited > 20000) begin
+          fail($sformatf("apb access to %03x never completed", addr));
+          $display("TEST FAILED");
+          $fatal(1, "apb hang");
+        end
+      end
+      if (waited == 0 && bus.reset_age > 8)
+        fail($sformatf("apb access to %03x had no wait state", addr));
+      rdata = bus.rsp.prdata;
+      error = bus.rsp.pslverr;
+      bus.req <= '0;
+      lock.put(1);
+    endtask
+
+    task automatic write(logic [11:0] addr, logic [31:0] data, bit expect_error = 0);
+      logic [31:0] rdata;
+      bit error;
+      access (1'b1, addr, data, rdata, error);
+      if (error != expect_error) begin
+        fail($sformatf(
+             "write %08x to %03x: pslverr %0d, expected %0d", data, addr, error, expect_error));
+      end
+    endtask
+
+    task automatic read(logic [11:0] addr, output logic [31:0] data, input bit expect_error = 0);
+      bit error;
+      access (1'b0, addr, 32'h0, data, error);
+      if (error != expect_error) begin
+        fail($sformatf("read of %03x: pslverr %0d, expected %0d", addr, error, expect_error));
+      end
+    endtask
+
+    task automatic check(logic [11:0] addr, logic [31:0] expected, logic [31:0] mask, string name);
+      logic [31:0] data;
+      read(addr, data);
+      if ((data & mask) !== (expected & mask)) begin
+        fail($sformatf(
+             "%s at %03x reads %08x, expected %08x (mask %08x)", name, addr, data, expected, mask));
+      end
+    endtask
+
+    task automatic poll(logic [11:0] addr, logic [31:0] mask, logic [31:0] value,
+                        int unsigned limit, string what);
+      logic [31:0] data;
+      int unsigned waited = 0;
+      forever begin
+        read(addr, data);
+        if ((data & mask) == value) break;
+        if (waited > limit) begin
+          fail($sformatf("%s: %03x reads %08x after %0d cycles", what, addr, data, limit));
+          break;
+        end
+        repeat (20) @(posedge bus.clk_i);
+        waited += 24;
+      end
+    endtask
+  endclass
+
+  // one scene of the case file
+  class hd_scene;
+    int id;
+    int num_ch, num_basis, num_angles, num_sub, num_snap, num_virt, fb_en, cw_count, bank;
+    logic [15:0] thr_frac;
+    logic [31:0] samples[$];
+    int exponent, rank, rank_clear, peak_count, clear;
+    int peak_index[4], peak_offset[4], peak_edge[4];
+  endclass
+
+  class hd_case_file;
+    int cb_codewords, cb_nmax;
+    logic [31:0] codebook[$];
+    hd_scene scenes[$];
+
+    function automatic void check_crc(const ref logic [31:0] words[$], input int counter,
+                                      input logic [31:0] expected, input string what);
+      bytes_t payload = words_to_bytes(words);
+      bytes_t object = make_object(32'h0, 16'(counter), 16'(payload.size()), payload);
+      logic [31:0] crc = get_le(object, 12, 4);
+      if (crc !== expected) fail($sformatf("%s crc %08x, zlib gives %08x", what, crc, expected));
+    endfunction
+
+    function automatic void read_words(int fd, int count, ref logic [31:0] words[$]);
+      logic [31:0] word;
+      for (int i = 0; i < count; i++) begin
+        void'($fscanf(fd, "%h", word));
+        words.push_back(word);
+      end
+    endfunction
+
+    function automatic int load(string path);
+      int fd = $fopen(path, "r");
+      string keyword;
+      logic [31:0] crc;
+      if (fd == 0) begin
+        fail($sformatf("cannot open case file %s", path));
+        return 0;
+      end
+      while ($fscanf(
+          fd, "%s", keyword
+      ) == 1) begin
+        if (keyword == "build") begin
+          void'($fscanf(fd, "%s", keyword));
+        end else if (keyword == "codebook") begin
+          void'($fscanf(fd, "%d %d %h", cb_codewords, cb_nmax, crc));
+          read_words(fd, cb_codewords * cb_nmax, codebook);
+          check_crc(codebook, 0, crc, "codebook");
+        end else if (keyword == "scene") begin
+          hd_scene scene = new();
+          int thr;
+          void'($fscanf(
+              fd,
+              "%d %d %d %d %d %d %d %d %d %d %d %h",
+              scene.id,
+              scene.num_ch,
+              scene.num_basis,
+              scene.num_angles,
+              scene.num_sub,
+              scene.num_snap,
+              scene.num_virt,
+              scene.fb_en,
+              scene.cw_count,
+              thr,
+              scene.bank,
+              crc
+          ));
+          scene.thr_frac = 16'(thr);
+          read_words(fd, scene.num_virt * scene.num_snap, scene.samples);
+          check_crc(scene.samples, scene.id, crc, $sformatf("scene %0d", scene.id));
+          void'($fscanf(fd, "%s", keyword));
+          void'($fscanf(
+              fd,
+              "%d %d %d %d %d",
+              scene.exponent,
+              scene.rank,
+              scene.rank_clear,
+              scene.peak_count,
+              scene.clear
+          ));
+          for (int p = 0; p < 4; p++) begin
+            void'($fscanf(fd, "%d %d %d", scene.peak_index[p], scene.peak_offset[p],
+                          scene.peak_edge[p]));
+          end
+          scenes.push_back(scene);
+        end else begin
+          fail($sformatf("case file %s: unexpected word %s", path, keyword));
+          break;
+        end
+      end
+      $fclose(fd);
+      return scenes.size();
+    endfunction
+  endclass
+
+  // what one job must produce
+  class hd_expect;
+    int ring;
+    logic [15:0] index;
+    logic [31:0] tag;
+    logic [7:0] fault;
+    hd_scene scene;
+    longint unsigned snap_last_beat;
+  endclass
+
+  class hd_ring_model;
+    int ring;
+    int size_log2 = 4;
+    longint unsigned cpl_base;
+    logic [31:0] rec_data_id;
+    logic [15:0] first_index;
+    logic [15:0] first_counter;
+    hd_expect expected[int];
+    bytes_t accepted[int];
+    int rewrites_allowed = 0;
+
+    function new(int ring);
+      this.ring = ring;
+    endfunction
+
+    function automatic bit owns(longint unsigned addr);
+      return addr >= cpl_base && addr < cpl_base + 64 * (longint'(1) << size_log2);
+    endfunction
+  endclass
+
+  // transaction-level model of rings and records, with the scoreboard
+  class hd_ref_model;
+    hd_ring_model rings[4];
+    int records_checked = 0;
+    int clear_scenes = 0;
+    int clear_matched = 0;
+    int offset_checked = 0;
+    int offset_failed = 0;
+
+    function new();
+      for (int r = 0; r < 4; r++) rings[r] = new(r);
+    endfunction
+
+    function automatic void expect_job(hd_expect job);
+      hd_ring_model ring = rings[job.ring];
+      if (ring.expected.exists(int'(job.index))) begin
+        fail($sformatf("ring %0d index %0d expected twice", job.ring, job.index));
+      end
+      ring.expected[int'(job.index)] = job;
+    endfunction
+
+    function automatic void check_record(longint unsigned addr, const ref bytes_t data);
+      int ring_number = -1;
+      hd_ring_model ring;
+      hd_expect job;
+      logic [31:0] crc_seen;
+      bytes_t zeroed = data;
+      logic [15:0] index, counter;
+      logic [7:0] fault, status, rank, count, exponent, edge_mask;
+      string where;
+
+      for (int r = 0; r < 4; r++) if (rings[r].owns(addr)) ring_number = r;
+      if (ring_number < 0) begin
+        fail($sformatf("record write to %010x outside every completion ring", addr));
+        return;
+      end
+      ring = rings[ring_number];
+      records_checked++;
+
+      // header
+      crc_seen = get_le(data, 12, 4);
+      put_le(zeroed, 12, 32'h0, 4);
+      if (crc32(zeroed) !== crc_seen) fail($sformatf("record at %010x: bad crc", addr));
+      if (get_le(data, 0, 4) !== ring.rec_data_id) begin
+        fail($sformatf("record at %010x: data id %08x", addr, get_le(data, 0, 4)));
+      end
+      if (get_le(data, 6, 2) !== 32'd48) fail($sformatf("record at %010x: length", addr));
+      if (get_le(data, 8, 4) !== 32'(ring_number)) fail($sformatf("record at %010x: flags", addr));
+
+      index   = 16'(get_le(data, 20, 2));
+      counter = 16'(get_le(data, 4, 2));
+      where   = $sformatf("ring %0d index %0d", ring_number, index);
+      if (64'(index & 16'((1 << ring.size_log2) - 1)) * 64 + ring.cpl_base != addr) begin
+        fail($sformatf("%s: written to slot address %010x", where, addr));
+      end
+      if (!ring.expected.exists(int'(index))) begin
+        fail($sformatf("%s: record of no submitted job", where));
+        return;
+      end
+      job = ring.expected[int'(index)];
+      if (counter !== 16'(ring.first_counter + (index - ring.first_index))) begin
+        fail($sformatf(
+             "%s: counter %0d, expected %0d",
+             where,
+             counter,
+             16'(ring.first_counter + (index - ring.first_index))
+             ));
+      end
+
+      // duplicates
+      if (ring.accepted.exists(int'(index))) begin
+        if (ring.rewrites_allowed == 0) fail($sformatf("%s: record written twice", where));
+        else if (ring.accepted[int'(index)] != data) fail($sformatf("%s: rewrite differs", where));
+        return;
+      end
+      ring.accepted[int'(index)] = data;
+
+      // payload
+      fault = data[22];
+      status = data[23];
+      rank = data[24];
+      count = data[25];
+      exponent = data[26];
+      edge_mask = data[27];
+      if (get_le(data, 16, 4) !== job.tag)
+        fail($sformatf("%s: tag %08x", where, get_le(data, 16, 4)));
+      if (fault !== job.fault)
+        fail($sformatf("%s: fault %02x, expected %02x", where, fault, job.fault));
+      if (status[1] !== (fault != 0)) fail($sformatf("%s: status fault bit", where));
+      if (get_le(data, 28, 4) !== 0) fail($sformatf("%s: reserved not zero", where));
+      if (fault != 0) begin
+        for (int i = 24; i < 28; i++)
+        if (data[i] != 0) fail($sformatf("%s: byte %0d of a faulted record", where, i));
+        for (int i = 32; i < 64; i++)
+        if (data[i] != 0) fail($sformatf("%s: peak byte %0d of a faulted record", where, i));
+        if (status[0]) fail($sformatf("%s: low rank on a faulted record", where));
+        return;
+      end
+      if (job.scene != null) check_estimate(job, data, where);
+    endfunction
+
+    function automatic void check_estimate(hd_expect job, const ref bytes_t data,
+                                           input string where);
+      hd_scene scene = job.scene;
+      int count = data[25];
+      int rank = data[24];
+      logic [7:0] status = data[23];
+      logic [7:0] edge_mask = data[27];
+      int seen_index[4];
+      logic [31:0] seen_score[4];
+      int seen_offset[4];
+      bit matched = 1;
+
+      if (int'($signed(data[26])) != scene.exponent) begin
+        fail($sformatf("%s: exponent %0d, model %0d", where, $signed(data[26]), scene.exponent));
+      end
+      if (scene.rank_clear) begin
+        if (rank != scene.rank) fail($sformatf("%s: rank %0d, model %0d", where, rank, scene.rank));
+        if (status[0] !== (scene.rank < scene.num_basis))
+          fail($sformatf("%s: low-rank flag", where));
+      end
+      if (status[0] !== (rank < scene.num_basis))
+        fail($sformatf("%s: low-rank flag against rank", where));
+      if (rank == 0 && count != 0) fail($sformatf("%s: peaks at rank 0", where));
+      if (count > scene.num_angles) fail($sformatf("%s: %0d peaks", where, count));
+
+      for (int p = 0; p < 4; p++) begin
+        seen_index[p]  = int'(get_le(data, 32 + 8 * p, 2));
+        seen_offset[p] = int'($signed(16'(get_le(data, 34 + 8 * p, 2))));
+        seen_score[p]  = get_le(data, 36 + 8 * p, 4);
+        if (p >= count) begin
+          if (seen_index[p] != 0 || seen_offset[p] != 0 || seen_score[p] != 0 || edge_mask[p]) begin
+            fail($sformatf("%s: peak entry %0d beyond the count is not zero", where, p));
+          end
+          continue;
+        end
+        if (seen_index[p] >= scene.cw_count)
+          fail($sformatf("%s: peak index %0d", where, seen_index[p]));
+        if (edge_mask[p] !== (seen_index[p] == 0 || seen_index[p] == scene.cw_count - 1)) begin
+          fail($sformatf("%s: edge flag of peak %0d", where, p));
+        end
+        if (edge_mask[p] && seen_offset[p] != 0) fail($sformatf("%s: offset at the edge", where));
+        if (seen_offset[p] > 16384 || seen_offset[p] < -16384)
+          fail($sformatf("%s: offset beyond 0.5", where));
+        if (p > 0 && (seen_score[p] > seen_score[p-1] ||
+                      (seen_score[p] == seen_score[p-1] && seen_index[p] < seen_index[p-1]))) begin
+          fail($sformatf("%s: peaks out of order", where));
+        end
+      end
+      for (int p = count; p < 4; p++)
+      if (edge_mask[p]) fail($sformatf("%s: stray edge bit", where));
+      if (edge_mask[7:4] != 0) fail($sformatf("%s: edge mask bits 7:4", where));
+
+      // model comparison where the model's peaks stand clear
+      if (!scene.clear) return;
+      clear_scenes++;
+      if (count != scene.peak_count) matched = 0;
+      for (int m = 0; m < scene.peak_count && matched; m++) begin
+        bit found = 0;
+        for (int p = 0; p < count; p++) begin
+          if (seen_index[p] == scene.peak_index[m]) begin
+            int delta = seen_offset[p] - scene.peak_offset[m];
+            found = 1;
+            offset_checked++;
+            if (delta > 1638 || delta < -1638) begin
+              offset_failed++;
+              $display("note: %s peak %0d offset %0d, model %0d (units of 2^-15 step)", where,
+                       seen_index[p], seen_offset[p], scene.peak_offset[m]);
+            end
+          end
+        end
+        if (!found) matched = 0;
+      end
+      if (matched) clear_matched++;
+      else begin
+        string seen = "", model = "";
+        for (int p = 0; p < count; p++) seen = {seen, $sformatf(" %0d", seen_index[p])};
+        for (int m = 0; m < scene.peak_count; m++)
+        model = {model, $sformatf(" %0d", scene.peak_index[m])};
+        $display("note: %s scene %0d peaks%s, model%s", where, scene.id, seen, model);
+      end
+    endfunction
+
+    // every expected job of the ring has exactly one record
+    function automatic void check_complete(int ring_number);
+      hd_ring_model ring = rings[ring_number];
+      foreach (ring.expected[index]) begin
+        if (!ring.accepted.exists(index))
+          fail($sformatf("ring %0d index %0d: no record", ring_number, index));
+      end
+    endfunction
+
+    function automatic void check_accuracy(bit judge);
+      $display("accuracy: %0d of %0d clear scenes matched, %0d offsets checked, %0d off",
+               clear_matched, clear_scenes, offset_checked, offset_failed);
+      if (!judge) return;
+      if (offset_failed > 0) fail($sformatf("%0d offsets beyond 0.05 grid step", offset_failed));
+      if (clear_scenes > 0 && (clear_scenes - clear_matched) * 100 > clear_scenes) begin
+        fail($sformatf(
+             "peak indices differ from the model in %0d of %0d clear scenes",
+             clear_scenes - clear_matched,
+             clear_scenes
+             ));
+      end
+    endfunction
+  endclass
+
+endpackage

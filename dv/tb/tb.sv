@@ -1,0 +1,640 @@
+module tb;
+  import hd_pkg::*;
+  import hd_reg_pkg::*;
+  import hd_tb_pkg::*;
+
+`ifdef HD_SMALL
+  localparam hd_cfg_t Cfg = HdCfgSmall;
+  typedef hd_axi128_req_t axi_req_t;
+  typedef hd_axi128_rsp_t axi_rsp_t;
+  localparam string BuildName = "small";
+`else
+  localparam hd_cfg_t Cfg = HdCfgLarge;
+  typedef hd_axi256_req_t axi_req_t;
+  typedef hd_axi256_rsp_t axi_rsp_t;
+  localparam string BuildName = "large";
+`endif
+
+  localparam int unsigned BusBytes = Cfg.AxiDataW / 8;
+  localparam int unsigned CodebookBytes = Cfg.BankCodewords * Cfg.NumCh * 4;
+
+
+  // clock, reset and cycle count
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+  longint unsigned timeout_cycles = 2_000_000;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > timeout_cycles) begin
+      $display("ERROR: watchdog expired after %0d cycles", cycle);
+      $display("TEST FAILED");
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // design under test
+  hd_apb_req_t apb_req;
+  hd_apb_rsp_t apb_rsp;
+  axi_req_t axi_req;
+  axi_rsp_t axi_rsp;
+  logic [3:0] alive_strobe;
+  logic [3:0][7:0] alive_count;
+  logic [7:0] own_alive_count;
+  logic own_alive_strobe;
+  logic [1:0] fault_pair;
+  logic irq_done;
+  logic irq_error;
+
+  hd_doa #(
+      .Cfg      (Cfg),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .apb_req_i         (apb_req),
+      .apb_rsp_o         (apb_rsp),
+      .axi_req_o         (axi_req),
+      .axi_rsp_i         (axi_rsp),
+      .alive_strobe_i    (alive_strobe),
+      .alive_count_i     (alive_count),
+      .own_alive_count_o (own_alive_count),
+      .own_alive_strobe_o(own_alive_strobe),
+      .fault_pair_o      (fault_pair),
+      .irq_done_o        (irq_done),
+      .irq_error_o       (irq_error)
+  );
+
+  hd_tb_axi_mem #(
+      .DataW    (Cfg.AxiDataW),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) mem (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_i (axi_req),
+      .rsp_o (axi_rsp)
+  );
+
+  hd_ref_model model;
+  hd_case_file cases;
+
+  // safety manager
+  int unsigned reset_age = 0;
+  int unsigned pair_faults = 0;
+  bit check_outputs = 1;
+
+  always @(posedge clk) begin
+    reset_age <= rst_n ? reset_age + 1 : 0;
+    if (rst_n && reset_age > 4 && check_outputs) begin
+      if (fault_pair != FaultPairIdle && fault_pair != FaultPairFault) begin
+        fail($sformatf("fault pair shows invalid code %b", fault_pair));
+      end
+      if ($isunknown(
+              {
+                fault_pair,
+                irq_done,
+                irq_error,
+                own_alive_count,
+                own_alive_strobe,
+                apb_rsp.pready,
+                axi_req.ar_valid,
+                axi_req.aw_valid,
+                axi_req.w_valid,
+                axi_req.r_ready,
+                axi_req.b_ready
+              }
+          )) begin
+        fail("unknown value on an output");
+      end
+    end
+    if (!rst_n && cycle > 3 && (apb_rsp.pready || axi_req.ar_valid || axi_req.aw_valid || axi_req.w_valid)) begin
+      fail("output active in reset");
+    end
+  end
+
+  // host on apb
+  hd_tb_apb_if apb_bus (.clk_i(clk));
+  hd_apb_host host;
+
+  assign apb_req = apb_bus.req;
+  assign apb_bus.rsp = apb_rsp;
+  assign apb_bus.reset_age = reset_age;
+
+  task automatic reg_write(logic [11:0] addr, logic [31:0] data, bit expect_error = 0);
+    host.write(addr, data, expect_error);
+  endtask
+
+  task automatic reg_read(logic [11:0] addr, output logic [31:0] data, input bit expect_error = 0);
+    host.read(addr, data, expect_error);
+  endtask
+
+  task automatic reg_check(logic [11:0] addr, logic [31:0] expected, logic [31:0] mask = '1,
+                           string name = "");
+    host.check(addr, expected, mask, name);
+  endtask
+
+  task automatic reg_poll(logic [11:0] addr, logic [31:0] mask, logic [31:0] value,
+                          int unsigned limit, string what);
+    host.poll(addr, mask, value, limit, what);
+  endtask
+
+  // register addresses
+  function automatic logic [11:0] stream_reg(int stream, logic [11:0] offset);
+    /* verilator no_inline_task */
+    return RegStreamBase + 12'(stream) * RegStreamStride + offset;
+  endfunction
+
+  function automatic logic [11:0] ring_reg(int ring, logic [11:0] offset);
+    /* verilator no_inline_task */
+    return RegRingBase + 12'(ring) * RegRingStride + offset;
+  endfunction
+
+  function automatic logic [11:0] alive_reg(int source, logic [11:0] offset);
+    /* verilator no_inline_task */
+    return RegAliveBase + 12'(source) * RegAliveStride + offset;
+  endfunction
+
+  // memory map
+  function automatic longint unsigned desc_base(int ring);
+    /* verilator no_inline_task */
+    return (longint'(ring) << 32) | 64'h0010_0000;
+  endfunction
+
+  function automatic longint unsigned cpl_base(int ring);
+    /* verilator no_inline_task */
+    return (longint'(ring) << 32) | 64'h0020_0000;
+  endfunction
+
+  function automatic longint unsigned snap_addr(int ring, logic [15:0] index);
+    /* verilator no_inline_task */
+    return (longint'(ring) << 32) | 64'h0100_0000 | (longint'(index[7:0]) << 13);
+  endfunction
+
+  function automatic longint unsigned cb_addr(int bank);
+    /* verilator no_inline_task */
+    return 64'h0800_0000 + longint'(bank) * 64'h1_0000;
+  endfunction
+
+  function automatic logic [31:0] stream_id(int stream);
+    /* verilator no_inline_task */
+    return 32'hD0A0_0000 | 32'(stream);
+  endfunction
+
+  function automatic logic [31:0] record_id(int ring);
+    /* verilator no_inline_task */
+    return 32'hEC00_0000 | 32'(ring << 8);
+  endfunction
+
+  // host state
+  logic [15:0] desc_prod[4];
+  logic [15:0] host_cons[4];
+  logic [15:0] desc_counter[4];
+  logic [15:0] snap_counter[4];
+  logic [15:0] cb_counter;
+  int ring_size_log2[4];
+  bit consume_enable[4];
+  bit consumer_run = 0;
+  int next_scene = 0;
+  int submitted = 0;
+
+  // alive sources
+  task automatic alive_strobe_once(int source, logic [7:0] value);
+    @(posedge clk);
+    alive_strobe[source] <= 1'b1;
+    alive_count[source]  <= value;
+    @(posedge clk);
+    alive_strobe[source] <= 1'b0;
+  endtask
+
+  // scoreboard feed
+  int unsigned write_errors_seen = 0;
+  int admission_log[$];
+  int admission_start = 0;
+  bit measure_latency = 0;
+  longint unsigned record_cycles[$];
+  longint unsigned worst_latency = 0;
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      while (mem.records.size() > 0) begin
+        take_write();
+      end
+    end
+  end
+
+  function automatic void take_write();
+    bytes_t data = mem.records[0].data;
+    longint unsigned addr = mem.records[0].addr;
+    logic [1:0] resp = mem.records[0].resp;
+    mem.records_cycle = mem.records[0].cycle;
+    void'(mem.records.pop_front());
+    if (data.size() != 64) begin
+      fail($sformatf("write of %0d bytes to %010x", data.size(), addr));
+      return;
+    end
+    if (resp != AxiRespOkay) begin
+      write_errors_seen++;
+      return;
+    end
+    if (model == null) return;
+    for (int r = 0; r < 4; r++) begin
+      int index = int'(get_le(data, 20, 2));
+      if (!model.rings[r].owns(addr)) continue;
+      if (model.rings[r].accepted.exists(index)) break;
+      admission_log.push_back(r);
+      record_cycles.push_back(mem.records_cycle);
+      if (measure_latency && model.rings[r].expected.exists(index)) begin
+        longint unsigned beat = model.rings[r].expected[index].snap_last_beat;
+        if (mem.beat_cycle.exists(
+                beat
+            ) && mem.records_cycle > mem.beat_cycle[beat] &&
+                mem.records_cycle - mem.beat_cycle[beat] > worst_latency) begin
+          worst_latency = mem.records_cycle - mem.beat_cycle[beat];
+        end
+      end
+    end
+    model.check_record(addr, data);
+  endfunction
+
+  // object writers
+  function automatic bytes_t scene_payload(hd_scene scene, int num_virt, int num_snap);
+    /* verilator no_inline_task */
+    bytes_t payload;
+    int count = num_virt * num_snap;
+    if (count > 1024) count = 1024;
+    for (int i = 0; i < count; i++) begin
+      logic [31:0] word = (scene != null && i < scene.samples.size()) ? scene.samples[i] : 32'h0;
+      for (int b = 0; b < 4; b++) payload.push_back(word[8*b+:8]);
+    end
+    return payload;
+  endfunction
+
+  // header and crc, corrupted on request
+  function automatic bytes_t build_object(logic [31:0] data_id, logic [15:0] counter,
+                                          const ref bytes_t payload, input corrupt_e corrupt,
+                                          output int mark_offset);
+    /* verilator no_inline_task */
+    bytes_t object;
+    logic [15:0] length = 16'(payload.size());
+    mark_offset = 0;
+    case (corrupt)
+      CorruptId: data_id ^= 32'h0000_0100;
+      CorruptLength: length += 16'd4;
+      default: ;
+    endcase
+    object = make_object(data_id, counter, length, payload);
+    if (corrupt == CorruptCrc) begin
+      // flip a bit of the last payload byte, outside the tag and the shape fields
+      object[object.size()-1] ^= 8'h01;
+      mark_offset = ((object.size() - 1) / BusBytes) * BusBytes;
+    end
+    return object;
+  endfunction
+
+  function automatic logic [7:0] corrupt_fault(corrupt_e corrupt, logic [3:0] object);
+    /* verilator no_inline_task */
+    case (corrupt)
+      CorruptCrc: return {object, 4'h1};
+      CorruptReplay: return {object, 4'h2};
+      CorruptId: return {object, 4'h3};
+      CorruptLength: return {object, 4'h4};
+      CorruptReadError: return {object, 4'h5};
+      default: return 8'h00;
+    endcase
+  endfunction
+
+  function automatic int object_size(hd_desc_t desc);
+    /* verilator no_inline_task */
+    return 16 + 4 * int'(desc.num_virt) * int'(desc.num_snap);
+  endfunction
+
+  function automatic hd_desc_t scene_desc(hd_scene scene);
+    /* verilator no_inline_task */
+    hd_desc_t desc = '0;
+    desc.num_ch = 8'(scene.num_ch);
+    desc.num_basis = 8'(scene.num_basis);
+    desc.num_angles = 8'(scene.num_angles);
+    desc.num_sub = 8'(scene.num_sub);
+    desc.num_snap = 8'(scene.num_snap);
+    desc.num_virt = 8'(scene.num_virt);
+    desc.bank = 8'(scene.bank);
+    desc.flags = scene.fb_en ? 8'h02 : 8'h00;
+    desc.cw_count = 16'(scene.cw_count);
+    desc.thr_frac = scene.thr_frac;
+    return desc;
+  endfunction
+
+  function automatic hd_scene take_scene();
+    hd_scene scene = cases.scenes[next_scene%cases.scenes.size()];
+    next_scene++;
+    return scene;
+  endfunction
+
+  // write the descriptor and the snapshot block of the ring's next job
+  // every submission runs through one worker to keep the generated model small
+  hd_submit_request submit_queue[$];
+  hd_scene submit_scenes[$];
+  bit submit_busy = 0;
+
+  task automatic submit(int ring, hd_desc_t desc, hd_scene scene, logic [7:0] expect_fault,
+                        corrupt_e desc_corrupt = CorruptNone, corrupt_e snap_corrupt = CorruptNone,
+                        int desc_counter_set = -1, int snap_counter_set = -1, bit publish = 1,
+                        int snap_misalign = 0);
+    hd_submit_request request = new();
+    request.ring = ring;
+    request.desc = desc;
+    request.expect_fault = expect_fault;
+    request.desc_corrupt = desc_corrupt;
+    request.snap_corrupt = snap_corrupt;
+    request.desc_counter_set = desc_counter_set;
+    request.snap_counter_set = snap_counter_set;
+    request.publish = publish;
+    request.snap_misalign = snap_misalign;
+    submit_queue.push_back(request);
+    submit_scenes.push_back(scene);
+    wait (submit_queue.size() == 0 && !submit_busy);
+  endtask
+
+  initial begin
+    forever begin
+      wait (submit_queue.size() > 0);
+      submit_busy = 1;
+      begin
+        automatic hd_submit_request request = submit_queue.pop_front();
+        automatic hd_scene scene = submit_scenes.pop_front();
+        place_job(request.ring, request.desc, scene, request.expect_fault, request.desc_corrupt,
+                  request.snap_corrupt, request.desc_counter_set, request.snap_counter_set,
+                  request.publish, request.snap_misalign);
+      end
+      submit_busy = 0;
+    end
+  end
+
+  task automatic place_job(int ring, hd_desc_t desc, hd_scene scene, logic [7:0] expect_fault,
+                           corrupt_e desc_corrupt, corrupt_e snap_corrupt, int desc_counter_set,
+                           int snap_counter_set, bit publish, int snap_misalign);
+    logic [15:0] index = desc_prod[ring];
+    longint unsigned slot_addr = desc_base(
+        ring
+    ) + 64 * longint'(index % (1 << ring_size_log2[ring]));
+    longint unsigned block_addr = snap_addr(ring, index);
+    bytes_t payload, object;
+    logic [15:0] counter;
+    int mark_offset;
+    hd_expect job = new();
+
+    // room in the completion ring
+    while (16'(index - host_cons[ring]) >= 16'(1 << ring_size_log2[ring])) @(posedge clk);
+
+    desc.tag = {8'(ring), 8'h5A, index};
+    desc.snap_addr_lo = 32'(block_addr) + 32'(snap_misalign);
+    desc.snap_addr_hi = 32'(block_addr >> 32);
+
+    // snapshot block
+    payload = scene_payload(scene, desc.num_virt, desc.num_snap);
+    counter = snap_counter[ring];
+    if (snap_corrupt == CorruptReplay) counter = snap_counter[ring] - 16'd1;
+    else snap_counter[ring]++;
+    if (snap_counter_set >= 0) counter = 16'(snap_counter_set);
+    object =
+        build_object(stream_id(StreamSnap0 + ring), counter, payload, snap_corrupt, mark_offset);
+    mem.write_bytes(block_addr, object);
+    if (snap_counter_set >= 0 && expect_fault[7:4] == 4'h2) mem.mark_beat(block_addr);
+    if (snap_corrupt == CorruptReadError) begin
+      mem.set_read_error(block_addr + longint'(BusBytes), AxiRespSlvErr);
+    end else if (snap_corrupt != CorruptNone) begin
+      mem.mark_beat(block_addr + longint'(mark_offset));
+    end
+
+    // descriptor
+    payload.delete();
+    for (int b = 0; b < 48; b++) payload.push_back(desc[8*b+:8]);
+    counter = desc_counter[ring];
+    if (desc_corrupt == CorruptReplay) counter = desc_counter[ring] - 16'd1;
+    else desc_counter[ring]++;
+    if (desc_counter_set >= 0) counter = 16'(desc_counter_set);
+    object =
+        build_object(stream_id(StreamDesc0 + ring), counter, payload, desc_corrupt, mark_offset);
+    mem.write_bytes(slot_addr, object);
+    if (desc_counter_set >= 0 && expect_fault[7:4] == 4'h1) mem.mark_beat(slot_addr);
+    if (desc_corrupt == CorruptReadError) begin
+      mem.set_read_error(slot_addr + longint'(BusBytes), AxiRespSlvErr);
+    end else if (desc_corrupt != CorruptNone) begin
+      mem.mark_beat(slot_addr + longint'(mark_offset));
+    end
+
+    job.ring = ring;
+    job.index = index;
+    job.tag = desc.tag;
+    job.fault = expect_fault;
+    job.snap_last_beat = block_addr + longint'(((object_size(desc) - 1) / BusBytes) * BusBytes);
+    job.scene = (expect_fault == 8'h00) ? scene : null;
+    model.expect_job(job);
+    desc_prod[ring]++;
+    submitted++;
+    if (publish) reg_write(ring_reg(ring, OffDescProd), 32'(desc_prod[ring]));
+  endtask
+
+  task automatic submit_scene(int ring, hd_scene scene = null);
+    if (scene == null) scene = take_scene();
+    submit(ring, scene_desc(scene), scene, 8'h00);
+  endtask
+
+  // block setup after rst_ni
+  task automatic load_codebook(int bank, bit expect_valid = 1, corrupt_e corrupt = CorruptNone);
+    bytes_t payload = words_to_bytes(cases.codebook);
+    bytes_t object;
+    int mark_offset;
+    if (corrupt == CorruptReplay) begin
+      object = build_object(stream_id(StreamCodebook), cb_counter - 16'd1, payload, corrupt,
+                            mark_offset);
+    end else begin
+      object = build_object(stream_id(StreamCodebook), cb_counter, payload, corrupt, mark_offset);
+      cb_counter++;
+    end
+    mem.write_bytes(cb_addr(bank), object);
+    if (corrupt != CorruptNone) mem.mark_beat(cb_addr(bank) + longint'(mark_offset));
+    reg_write(RegCbAddrLo, 32'(cb_addr(bank)));
+    reg_write(RegCbAddrHi, 32'(cb_addr(bank) >> 32));
+    reg_write(RegCbCmd, 32'h8000_0000 | 32'(bank));
+    reg_poll(RegCbCmd, 32'h4000_0000, 32'h0, 200_000, "codebook load");
+    reg_check(RegBankStatus, expect_valid ? 32'(2 << (2 * bank)) : 32'h0, 32'(3 << (2 * bank)),
+              "bank state after load");
+  endtask
+
+  task automatic setup_ring(int ring, int size_log2 = 4, int priority_level = 0,
+                            logic [15:0] first_index = 16'h0, logic [15:0] first_counter = 16'h0);
+    ring_size_log2[ring] = size_log2;
+    desc_prod[ring] = first_index;
+    host_cons[ring] = first_index;
+    model.rings[ring].size_log2 = size_log2;
+    model.rings[ring].cpl_base = cpl_base(ring);
+    model.rings[ring].rec_data_id = record_id(ring);
+    model.rings[ring].first_index = first_index;
+    model.rings[ring].first_counter = first_counter;
+    reg_write(ring_reg(ring, OffDescBaseLo), 32'(desc_base(ring)));
+    reg_write(ring_reg(ring, OffDescBaseHi), 32'(desc_base(ring) >> 32));
+    reg_write(ring_reg(ring, OffCplBaseLo), 32'(cpl_base(ring)));
+    reg_write(ring_reg(ring, OffCplBaseHi), 32'(cpl_base(ring) >> 32));
+    reg_write(ring_reg(ring, OffRingSize), 32'(size_log2));
+    reg_write(ring_reg(ring, OffDescCons), 32'(first_index));
+    reg_write(ring_reg(ring, OffDescProd), 32'(first_index));
+    reg_write(ring_reg(ring, OffCplHostCons), 32'(first_index));
+    reg_write(ring_reg(ring, OffRecDataId), record_id(ring));
+    reg_write(ring_reg(ring, OffRecCounter), 32'(first_counter));
+    reg_write(ring_reg(ring, OffRingCtrl), 32'(priority_level << 4) | 32'h1);
+  endtask
+
+  task automatic setup_streams();
+    for (int s = 0; s < NumStreams; s++) reg_write(stream_reg(s, OffStreamDataId), stream_id(s));
+  endtask
+
+  // fresh block: reset, streams, codebook banks, rings, admission
+  task automatic bring_up(int banks = 1, int rings = 4);
+    model = new();
+    for (int r = 0; r < 4; r++) begin
+      // start the descriptor counters near the wrap to cross it inside the window
+      desc_counter[r] = 16'hFFFC + 16'(r);
+      snap_counter[r] = 16'(r * 1000);
+      consume_enable[r] = 1;
+      ring_size_log2[r] = 4;
+      desc_prod[r] = 0;
+      host_cons[r] = 0;
+    end
+    cb_counter = 16'h0100;
+    reset_block(20);
+    setup_streams();
+    for (int b = 0; b < banks; b++) load_codebook(b);
+    for (int r = 0; r < rings; r++) setup_ring(r);
+    reg_write(RegCtrl, 32'h1);
+  endtask
+
+  task automatic reset_block(int cycles);
+    host.lock.get(1);
+    @(negedge clk);
+    $display("rst_ni asserted at %0t", $time);
+    rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    host.lock.put(1);
+  endtask
+
+  // host consumer of completion records
+  initial begin
+    logic [31:0] data;
+    forever begin
+      repeat (64) @(posedge clk);
+      if (!consumer_run || !rst_n) continue;
+      for (int r = 0; r < 4; r++) begin
+        if (!consume_enable[r] || !consumer_run) continue;
+        reg_read(ring_reg(r, OffCplProd), data);
+        if (16'(data) != host_cons[r] && consumer_run) begin
+          host_cons[r] = 16'(data);
+          reg_write(ring_reg(r, OffCplHostCons), 32'(host_cons[r]));
+        end
+      end
+    end
+  end
+
+  task automatic wait_records(int unsigned limit = 400_000);
+    longint unsigned start = cycle;
+    forever begin
+      int missing = 0;
+      for (int r = 0; r < 4; r++)
+      missing += model.rings[r].expected.size() - model.rings[r].accepted.size();
+      if (missing == 0) break;
+      if (cycle - start > limit) begin
+        fail($sformatf("%0d records missing after %0d cycles", missing, limit));
+        break;
+      end
+      repeat (16) @(posedge clk);
+    end
+  endtask
+
+  task automatic check_rings_done();
+    for (int r = 0; r < 4; r++) begin
+      model.check_complete(r);
+      if (model.rings[r].expected.size() > 0) begin
+        reg_poll(ring_reg(r, OffCplProd), 32'hFFFF, 32'(desc_prod[r]), 100_000, "CPL_PROD");
+      end
+    end
+  endtask
+
+  task automatic clear_faults();
+    reg_write(RegFaultStatus, 32'hFFFFF);
+    reg_write(RegIrqStatus, 32'h10F);
+  endtask
+
+  // fault pair must leave idle within 32 cycles of the marked beat
+  task automatic expect_pair(int unsigned marks_before, string what);
+    longint unsigned start = cycle;
+    while (mem.mark_count == marks_before) begin
+      @(posedge clk);
+      if (cycle - start > 500_000) begin
+        fail($sformatf("%s: offending beat never sent", what));
+        return;
+      end
+    end
+    start = mem.cycle;
+    while (fault_pair != FaultPairFault) begin
+      @(posedge clk);
+      if (mem.cycle - mem.mark_cycle > 32) begin
+        fail($sformatf(
+             "%s: fault pair still idle %0d cycles after the beat", what, mem.cycle - mem.mark_cycle
+             ));
+        return;
+      end
+    end
+    $display("%s: fault pair after %0d cycles", what, mem.cycle - mem.mark_cycle);
+  endtask
+
+  task automatic finish_test(string name);
+    repeat (100) @(posedge clk);
+    // the throughput run reports accuracy but leaves the verdict to the accuracy run
+    if (model != null) model.check_accuracy(name != "throughput");
+    $display("%0d records checked, %0d write errors answered, %0d errors",
+             model == null ? 0 : model.records_checked, write_errors_seen, error_count);
+    if (error_count == 0) begin
+      $display("TEST PASSED %s", name);
+      $finish;
+    end else begin
+      $display("TEST FAILED %s", name);
+      $fatal(1, "%0d errors", error_count);
+    end
+  endtask
+
+  `include "hd_tb_tests.svh"
+
+  initial begin
+    automatic string test_name = "smoke";
+    automatic string case_path = "";
+    apb_bus.req = '0;
+    alive_strobe = '0;
+    alive_count = '0;
+    host = new(apb_bus);
+    cases = new();
+    void'($value$plusargs("TEST=%s", test_name));
+    void'($value$plusargs("TIMEOUT=%d", timeout_cycles));
+    if (!$value$plusargs("CASES=%s", case_path))
+      case_path = {"dv/tests/cases/frame_", BuildName, ".txt"};
+    if (cases.load(case_path) == 0) begin
+      $display("TEST FAILED no scenes");
+      $fatal(1, "no scenes");
+    end
+    $display("test %s, build %s, %0d scenes from %s", test_name, BuildName, cases.scenes.size(),
+             case_path);
+    if (!(test_name inside {test_names})) begin
+      $display("TEST FAILED unknown test %s", test_name);
+      $fatal(1, "unknown test");
+    end
+    selected_test = test_name;
+  end
+
+endmodule
