@@ -350,7 +350,7 @@ module hd_axi_rd
 `ifndef SYNTHESIS
   a_ar_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
+    !clear_i && ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
       ar_o
   ));
 

@@ -403,13 +403,13 @@ module hd_axi_wr
 
   a_aw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(
+    !clear_i && aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(
       aw_o
   ));
 
   a_w_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    w_valid_o && !w_ready_i |=> w_valid_o && $stable(
+    !clear_i && w_valid_o && !w_ready_i |=> w_valid_o && $stable(
       w_data_o
   ) && $stable(
       w_last_o

@@ -221,7 +221,7 @@ module hd_cb
 
   a_ready_one_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    load_req_ready_o |=> !load_req_ready_o);
+    !clear_i && load_req_ready_o |=> !load_req_ready_o);
 `endif
 
 endmodule

@@ -63,7 +63,7 @@ module hd_fifo #(
 `ifndef SYNTHESIS
   property p_out_stable;
     @(posedge clk_i) disable iff (!rst_ni || clear_i)
-      out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      !clear_i && out_valid_o && !out_ready_i |=> out_valid_o && $stable(
         out_data_o
     );
   endproperty

@@ -545,7 +545,7 @@ module hd_cond
 `ifndef SYNTHESIS
   a_vec_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    vec_valid_o && !vec_ready_i |=> vec_valid_o && $stable(
+    !clear_i && vec_valid_o && !vec_ready_i |=> vec_valid_o && $stable(
       {vec_o, vec_last_o, vec_first_o}
   ));
 

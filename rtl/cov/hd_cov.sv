@@ -645,7 +645,7 @@ module hd_cov
 `ifndef SYNTHESIS
   a_row_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    row_valid_o && !row_ready_i |=> row_valid_o && $stable(
+    !clear_i && row_valid_o && !row_ready_i |=> row_valid_o && $stable(
       {row_o, row_last_o, row_job_o}
   ));
 

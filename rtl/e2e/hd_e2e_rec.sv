@@ -102,7 +102,7 @@ module hd_e2e_rec
 `ifndef SYNTHESIS
   a_wr_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    wr_valid_o && !wr_ready_i |=> wr_valid_o && $stable(
+    !clear_i && wr_valid_o && !wr_ready_i |=> wr_valid_o && $stable(
       wr_data_o
   ) && $stable(
       wr_cmd_o

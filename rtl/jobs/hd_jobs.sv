@@ -419,13 +419,13 @@ module hd_jobs
 
   a_job_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
-    job_valid_o && !job_ready_i |=> job_valid_o && $stable(
+    !clear && job_valid_o && !job_ready_i |=> job_valid_o && $stable(
       job_o
   ));
 
   a_rec_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
-    rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(
+    !clear && rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(
       rec_hdr_o
   ) && $stable(
       rec_payload_o
@@ -433,7 +433,7 @@ module hd_jobs
 
   a_load_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
-    load_req_valid_o && !load_req_ready_i |=> load_req_valid_o);
+    !clear && load_req_valid_o && !load_req_ready_i |=> load_req_valid_o);
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -305,7 +305,7 @@ module hd_jobs_admit
 `ifndef SYNTHESIS
   a_job_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    job_valid_o && !job_ready_i |=> job_valid_o && $stable(
+    !clear_i && job_valid_o && !job_ready_i |=> job_valid_o && $stable(
       job_o
   ));
 

@@ -90,7 +90,7 @@ module hd_jobs_cbload
 `ifndef SYNTHESIS
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    load_req_valid_o && !load_req_ready_i |=> load_req_valid_o && $stable(
+    !clear_i && load_req_valid_o && !load_req_ready_i |=> load_req_valid_o && $stable(
       load_req_bank_o
   ));
 

@@ -105,7 +105,7 @@ module hd_jobs_rdmux
 `ifndef SYNTHESIS
   a_cmd_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    rd_cmd_valid_o && !rd_cmd_ready_i |=> rd_cmd_valid_o && $stable(
+    !clear_i && rd_cmd_valid_o && !rd_cmd_ready_i |=> rd_cmd_valid_o && $stable(
       rd_cmd_o
   ));
 

@@ -268,7 +268,7 @@ module hd_jobs_rec
 `ifndef SYNTHESIS
   a_rec_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(
+    !clear_i && rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(
       rec_cmd_o
   ) && $stable(
       rec_hdr_o

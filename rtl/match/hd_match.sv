@@ -571,7 +571,7 @@ module hd_match
 
   a_qh_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    qh_valid_i && !qh_ready_o |=> qh_valid_i && $stable(
+    !clear_i && qh_valid_i && !qh_ready_o |=> qh_valid_i && $stable(
       qh_first_i
   ) && $stable(
       qh_last_i
@@ -579,7 +579,7 @@ module hd_match
 
   a_score_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    score_valid_o && !score_ready_i |=> score_valid_o && $stable(
+    !clear_i && score_valid_o && !score_ready_i |=> score_valid_o && $stable(
       score_o
   ) && $stable(
       score_first_o

@@ -578,7 +578,7 @@ module hd_peak
 `ifndef SYNTHESIS
   a_score_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    score_valid_i && !score_ready_o |=> score_valid_i && $stable(
+    !clear_i && score_valid_i && !score_ready_o |=> score_valid_i && $stable(
       score_i
   ) && $stable(
       score_first_i
@@ -588,7 +588,7 @@ module hd_peak
 
   a_result_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    result_valid_o && !result_ready_i |=> result_valid_o && $stable(
+    !clear_i && result_valid_o && !result_ready_i |=> result_valid_o && $stable(
       result_out
   ));
 

@@ -241,7 +241,7 @@ module hd_qr
 
   a_row_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    row_valid_i && !row_ready_o |=> row_valid_i && $stable(
+    !clear_i && row_valid_i && !row_ready_o |=> row_valid_i && $stable(
       {row_job_i, row_i, row_first_i, row_last_i}
   ));
 

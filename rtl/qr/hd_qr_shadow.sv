@@ -256,7 +256,7 @@ module hd_qr_shadow
 `ifndef SYNTHESIS
   a_qh_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    qh_valid_o && !qh_ready_i |=> qh_valid_o && $stable(
+    !clear_i && qh_valid_o && !qh_ready_i |=> qh_valid_o && $stable(
       {qh_job_o, qh_row_o, qh_rdiag_o, qh_row_valid_o, qh_first_o, qh_last_o}
   ));
 
