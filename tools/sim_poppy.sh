@@ -1,0 +1,8 @@
+#!/usr/bin/env bash
+# Runs the top-level testbench in the team simulator from a random start state.
+# Arguments: file list, seed, plusargs.
+filelist=$1
+seed=$2
+shift 2
+exec poppy sim -f "$filelist" --top tb --seed "$seed" --timescale 1ns/1ps \
+  --two-state=random:"$seed" --two-state-module hd_doa "$@"
