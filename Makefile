@@ -9,11 +9,11 @@ LINT_CFG := rtl/lint.vlt
 include tools/tools.mk
 include tools/synth.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test elab model synth pnr clean
+.PHONY: all ci lint lint-verilator lint-slang test elab model mutants formal coverage clean
 
 all: ci
 
-ci: lint test elab
+ci: lint elab test
 
 lint: lint-verilator lint-slang
 
@@ -32,6 +32,15 @@ elab: elab-large elab-small
 
 model:
 	bash model/run.sh
+
+mutants:
+	python3 dv/mutants/mutants.py run
+
+formal:
+	bash formal/run.sh
+
+coverage:
+	bash dv/coverage.sh
 
 clean:
 	rm -rf $(BUILD)

@@ -1,13 +1,13 @@
 #!/usr/bin/env bash
 # Runs every unit and top-level test, prints one line per test and the closing count.
-# Tests named in dv/known_issues.txt are reported on their own line and do not fail the run.
+# Tests listed in doc/known_issues.rst are reported on their own line and do not fail the run.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
 logs=build/logs
 mkdir -p "$logs"
 jobs=${JOBS:-$(nproc)}
-known=$(grep -v '^#' dv/known_issues.txt 2>/dev/null | awk '{print $1}')
+known=$(sed -n 's/^   \* - ``\([a-z0-9-]*\)``.*/\1/p' doc/known_issues.rst)
 
 list=$(mktemp)
 for script in dv/unit/*/run.sh; do
@@ -20,20 +20,25 @@ grep -v '^#' dv/tests.txt 2>/dev/null | while read -r test build; do
   [ -n "${test:-}" ] && echo "$test-$build bash dv/run.sh $test $build" >> "$list"
 done
 
-# top-level models are built once per build before the tests share them
+# the first top-level test of each build also builds its model, which the rest then share
+first=$(mktemp)
 for build in small large; do
-  if ! bash dv/run.sh --build-only "$build" > "$logs/build-$build.log" 2>&1; then
-    echo "FAIL build-$build"
-  fi
+  grep -m1 -- "-$build bash dv/run.sh" "$list" >> "$first"
 done
+grep -v -x -F -f "$first" "$list" > "$list.rest"
 
 run_one() {
   name=$1; shift
   if "$@" > "build/logs/$name.log" 2>&1; then echo "PASS $name"; else echo "FAIL $name"; fi
 }
 export -f run_one
-results=$(xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$list")
-rm -f "$list"
+# unit tests run beside the two model builds, then the other top-level tests share the models
+phase1=$(cat "$first"; grep '^unit-' "$list.rest")
+phase2=$(grep -v '^unit-' "$list.rest")
+results=$(for phase in "$phase1" "$phase2"; do
+  printf '%s\n' "$phase" | grep . | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
+done)
+rm -f "$list" "$list.rest" "$first"
 
 passed=0; listed=0; unexpected=0
 while read -r verdict name; do
@@ -46,6 +51,6 @@ while read -r verdict name; do
   fi
 done <<< "$(sort -k2 <<< "$results")"
 
-echo "known issues: $listed listed tests failed (dv/known_issues.txt)"
+echo "known issues: $listed listed tests failed (doc/known_issues.rst)"
 echo "$passed passed, $unexpected failed"
 [ "$unexpected" -eq 0 ]
