@@ -626,6 +626,10 @@ module hd_e2e_check
   end
 
 `ifndef SYNTHESIS
+  // the CRC finish advances whole words only, so lengths must be word multiples
+  a_len_words :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_i |-> beat_i.tag.exp_len[1:0] == 2'b00);
+
   a_word_fifo_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) word_push |-> word_push_ready);
 
