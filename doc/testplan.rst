@@ -17,11 +17,22 @@ Running
 ``dv/run.sh TEST BUILD [SIMULATOR]`` builds the testbench once per build in
 ``build/verif/BUILD`` and runs one test. It exits with a non-zero status when
 the test fails. ``SEED`` selects the seed (1 by default), ``JOBS`` the job count
-of the measurement tests, and ``PLUSARGS`` passes further plusargs. Verilator
-runs with ``--assert``, ``--x-assign unique``, ``--x-initial unique`` and
-``+verilator+rand+reset+2``. Another simulator is called through the variable
-``SIM_CMD_<name>`` with the file list, the seed and the plusargs. The list of
-tests and builds is ``dv/tests.txt``.
+of the measurement tests (2,000 by default), and ``PLUSARGS`` passes further
+plusargs. Verilator runs with ``--assert``, ``--x-assign unique``,
+``--x-initial unique`` and ``+verilator+rand+reset+2``. Another simulator is
+called through the variable ``SIM_CMD_<name>`` with the file list, the seed and
+the plusargs. The list of tests and builds is ``dv/tests.txt``.
+
+With ``COVERAGE=1`` the Verilator build adds line, branch and user coverage,
+is placed in ``build/cov/BUILD`` and writes one coverage file per test and
+seed. ``dv/coverage.sh`` runs every small-build test of ``dv/tests.txt`` once
+in that mode, merges the files and prints line and branch coverage of the
+files under ``rtl/`` per unit and in total. It exits with a non-zero status
+when either total is below 90%.
+
+The testbench is lint clean under ``verilator --lint-only -Wall --timing`` with
+the file list of either build and ``--top-module tb``. The waivers at the top
+of each testbench file give their reason.
 
 Every test has a cycle watchdog (``+TIMEOUT``), and every APB access fails the
 test when ``pready`` does not come within 20,000 cycles. A test passes only
@@ -54,30 +65,39 @@ enables it again. A rewritten record must equal the one already accepted.
 Accuracy rule
 -------------
 
-A scene counts for accuracy when the model's result is well conditioned:
+The accuracy run scores 2,000 random scenes from the scene generator. Each
+scene has 1 to 4 sources at 10 to 30 dB SNR and asks for K equal to the build's
+maximum (4 in the large build, 3 in the small build) at a threshold of 1/8 of
+the maximum. The model reports one peak for every local maximum of its score
+curve at or above the threshold, up to K, so the reported count follows the
+score curve and not the source count. Sources whose lobes merge give
+one peak, sidelobes above the threshold add peaks, and a scene of four sources
+in the small build reports at most three. A record matches a scene only when it
+has the same number of peaks.
 
-* every reported model peak stands at least 0.5 dB above the threshold,
-* the best unreported local maximum lies at least 0.5 dB below the last
-  reported peak, and below the threshold when fewer than K peaks are reported,
-* no r_kk lies within 25% of RANK_FLOOR,
-* the peak indices do not change when the columns with r_kk below eight times
-  RANK_FLOOR are dropped, because such columns are mostly rounding noise in a
-  20-bit QR,
-* no single-point peak has an interpolated offset above 0.375 grid step,
-  because the neighbouring codeword then scores almost the same.
+The next candidate of a scene is the highest local maximum of the model's
+score curve, found by the peak rules of the specification (threshold
+included), that is not among the reported peaks. A scene qualifies when the
+lowest reported peak scores at least 0.5 dB above the next candidate, or when
+there is no next candidate. No other scene is left out.
 
-About 13% of random scenes qualify. Over these scenes the set of peak indices
-must equal the model's in at least 99% of the scenes, and every matched offset
-must lie within 0.05 grid step (1,638 units of 2^-15). Ranks are compared where
-no r_kk lies within 25% of either rank limit. The block exponent is compared in
-every scene. The throughput run prints the same figures but leaves the verdict
-to the accuracy run.
+Two figures are printed and both must meet their target:
+
+* the share of qualifying scenes whose set of peak indices equals the model's,
+  at least 99%,
+* the share of matched peaks whose offset lies within 0.05 grid step (1,638
+  units of 2^-15) of the model's, all of them.
+
+Ranks are compared where no r_kk lies within 25% of either rank limit, and
+the block exponent is compared in every scene. Only the accuracy run judges
+the two figures. Every other test prints them over its own scenes.
 
 Tests
 -----
 
 The status columns give the result at seed 1 in Verilator (V) and in the team
-simulator run by hand (S), on the RTL of the current landing.
+simulator (S), on the RTL of the current landing.
+
 
 ==========  ==================================================================  ======================  ============  ============
 Test        Checks                                                              Covers                  Small         Large
@@ -87,10 +107,11 @@ smoke       Reset value of every register, PSLVERR for undefined addresses,     
             second codebook START while busy, one job end to end
 frame       Jobs on all four rings with AW and W back-pressure, every record    Use case 1              V pass,       V pass,
             against the model, IDLE and no fault at the end                                             S pass        S pass
-e2e         Corrupted CRC, replayed, reordered, wrong data ID and wrong length  Use case 2, DR4         V fail (1),   V fail (1),
-            descriptor, snapshot block and codebook load, stray R and B                                 S fail (1)    S fail (1)
+e2e         Corrupted CRC, replayed, reordered, wrong data ID and wrong length  Use case 2, DR4         V pass,       V pass,
+            descriptor, snapshot block and codebook load, stray R and B                                 S pass        S pass
             beats: fault code and no angles, other rings continue, fault pair
-            within 32 cycles
+            within 32 cycles. A job on a bank whose load failed is admitted
+            before the next load starts
 limits      Every descriptor limit at and one above its value, alignment,       DR2, Kb above N         V pass,       V pass,
             invalid bank, configuration reject source                                                   S pass        S pass
 skip        Gap window 1 with a descriptor SLVERR, a snapshot CRC fault, a job  DR3, counter wrap       V pass,       V pass,
@@ -100,26 +121,41 @@ slverr      SLVERR mid-snapshot, DECERR on a descriptor, a record write         
             retried once, retries run out (ring stops, writes nothing more),                            S pass        S pass
             host recovery
 reset       rst_ni and engine reset with a W burst open and reads               DR4, DR5, use case 5    V pass,       V pass,
-            outstanding, an APB access right after each, recovery with every                            S fail (2)    S fail (2)
-            record once, then SLVERR on record k, OKAY on k + 1, rst_ni,
-            recovery
+            outstanding, recovery with every record once, then SLVERR on                                S pass        S pass
+            record k, OKAY on k + 1, rst_ni, recovery. After the engine reset
+            STATUS is read back to back and a write is made in the cycle
+            after the read that shows IN_SERVICE
 rank        All-zero block, one zero channel, two identical channels: rank,     DR6                     V pass,       V pass,
             low-rank flag, no peaks at rank 0                                                           S pass        S pass
 alive       Every source: window maximum passes, one past it fails, stall,      Use case 3              V pass,       V pass,
             jump, early, silent expiry, reaction classes 0 to 2, own counter                            S pass        S pass
             in the safe state, a poisoned burst and recovery without resync
-safe        Safe state from a class-3 source: no AXI request and no record,     Safety                  V pass,       V pass,
-            kept after the status is cleared, left by engine reset and by                               S pass        S fail (2)
+classes     Classes 0, 1 and 2 on E2E CRC, AXI read error, alive stall and      Safety                  V pass,       V pass,
+            configuration reject: fault pair, SAFE_STATUS, STATUS.SAFE,                                 S pass        S pass
+            IRQ_STATUS.error, ``irq_error_o``, FAULT_FIRST, the pair and the
+            interrupt after clearing, the safe state kept until an engine
+            reset
+safe        Safe state from a class-2 source: no AXI request and no record,     Safety                  V pass,       V pass,
+            kept after the status is cleared, left by engine reset and by                               S pass        S pass
             rst_ni
+bank        Bank 1 holds the codewords in reverse order and is reloaded while   Use case 4              V fail (1),   V fail (1),
+            rings 2 and 3 run on bank 0: a load queued behind a job that                                S fail (1)    S fail (1)
+            holds the bank, a job admitted meanwhile (0x41), a failed load
+            (0x41 afterwards), a good load. Every record equals the one of the
+            same scene and content on a quiet bank, and reversed codewords
+            mirror every peak
 admission   A ring whose host stops consuming does not block the others,        Admission               V pass,       V pass,
             highest priority first, round-robin among equals                                            S pass        S pass
 fullscale   Samples of -32768 with L x S = 256, a plateau across the codebook   DR12, DR8               V pass,       V pass,
                                                                                                         S pass        S pass
-throughput  Cycles per record in steady state and worst latency, at read        Throughput, latency,    V pass        V fail (4),
-            latency 100 to 400 with write back-pressure (``JOBS``)              DR9                                   S pass
-accuracy    Peak indices and offsets over random scenes (``JOBS``, 2,000 by     Accuracy                V fail (3)    V fail (3)
-            hand)
+throughput  Cycles per record in steady state and worst latency, at read        Throughput, latency,    V pass,       V pass,
+            latency 100 to 400 with write back-pressure (2,000 jobs)            DR9                     S fail (3)    S pass
+accuracy    Peak indices and offsets over 2,000 random scenes                   Accuracy                V fail (2),   V fail (2),
+                                                                                                        S fail (2)    S fail (2)
 ==========  ==================================================================  ======================  ============  ============
+
+Single and double bit flips through the RAM backdoor (use case 4) are not
+tested, because SECDED is not built yet.
 
 Results
 -------
@@ -127,30 +163,54 @@ Results
 =======================================  ==============  ==============  ========
 Figure                                   Small           Large           Target
 =======================================  ==============  ==============  ========
-Cycles per record (throughput run)       256.00 (2,000)  512.01 (200)    256, 512
-Worst latency, last snapshot beat to     1,306           2,598           3,000
-record write (cycles)
-Clear scenes with the model's indices    257 of 266      11 of 12        99%
-Offsets within 0.05 grid step            734 of 779      44 of 44        all
+Cycles per record, Verilator             255.997         511.999         256, 512
+Cycles per record, team simulator        256.002         511.999         256, 512
+Worst latency, last snapshot beat to     1,306           2,653           3,000
+record write (cycles), Verilator
+Worst latency, team simulator            1,314           2,695           3,000
+Qualifying scenes with the model's       978 of 1,052    717 of 803      99%
+indices                                  (93.0%)         (89.3%)
+Matched offsets within 0.05 grid step    2,849 of 3,041  2,913 of 3,055  all
+                                         (93.7%)         (95.4%)
 =======================================  ==============  ==============  ========
 
-The figures are from Verilator at seed 1. The job counts are in parentheses,
-and the large accuracy figures come from 400 scenes.
+The figures are from seed 1 with 2,000 jobs or scenes. Both simulators give
+the same accuracy figures. The latency target applies to the large build
+only.
+
+Coverage
+--------
+
+``dv/coverage.sh`` gave these figures for the small build. Every point is
+counted once over all instances of its module. The test plan has no cover
+points yet.
+
+========  ======================  ======================
+Unit      Lines                   Branches
+========  ======================  ======================
+alive     45 of 45 (100.0%)       11 of 12 (91.7%)
+axi       252 of 253 (99.6%)      57 of 58 (98.3%)
+cb        46 of 46 (100.0%)       17 of 18 (94.4%)
+common    110 of 134 (82.1%)      32 of 38 (84.2%)
+cond      221 of 222 (99.5%)      68 of 70 (97.1%)
+cov       245 of 276 (88.8%)      48 of 50 (96.0%)
+e2e       293 of 297 (98.7%)      75 of 78 (96.2%)
+jobs      728 of 741 (98.2%)      125 of 132 (94.7%)
+match     207 of 210 (98.6%)      40 of 42 (95.2%)
+peak      248 of 250 (99.2%)      60 of 66 (90.9%)
+qr        370 of 373 (99.2%)      91 of 108 (84.3%)
+safety    197 of 199 (99.0%)      39 of 42 (92.9%)
+Total     2962 of 3046 (97.2%)    663 of 714 (92.9%)
+========  ======================  ======================
 
 Known failures
 --------------
 
-1. A job naming a bank whose reload has just failed (BANK_STATUS reads
-   INVALID) runs and gets fault 0x00 instead of 0x41. A bank that was never
-   loaded is rejected correctly.
-2. The team simulator reports the RTL's own handshake-stability assertions
-   (``a_job_stable``, ``a_row_stable``, ``a_qh_stable``, ``a_result_stable``
-   and ``a_out_stable`` in the FIFOs) failing at the engine clear, when valid
-   drops without ready. Verilator does not report them. Every check of the
-   testbench passes in both.
-3. In 2,000 random scenes of the small build, 9 of 266 clear scenes differ
-   from the model, all but one by a single codeword, and 45 of 779 offsets
-   differ from the model's by more than 0.05 grid step. In 400 scenes of the
-   large build, 1 of 12 clear scenes differs.
-4. The large build's throughput run measures 512.01 cycles per record over
-   195 records in Verilator (512.0 in the team simulator), against 512.
+1. A codebook load that is started while a job holds its bank (so the load
+   waits) ends with CB_CMD.BUSY low and the bank VALID, but every later job
+   naming that bank gets fault 0x41 instead of running, even 20,000 cycles
+   later. A later load of the bank that does not wait clears the condition.
+   Both builds and both simulators show it (test bank).
+2. Accuracy misses both targets on both builds (see Results).
+3. The small build's throughput run measures 256.002 cycles per record over
+   1,995 records in the team simulator, against 256.

@@ -10,8 +10,19 @@ test_name=$1
 build=$2
 simulator=${3:-verilator}
 seed=${SEED:-1}
+coverage=${COVERAGE:-0}
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=$root/build/verif/$build
+cov_flags=()
+if [ "$coverage" = 1 ]; then
+  if [ "$simulator" != verilator ]; then
+    echo "coverage is collected with verilator only" >&2
+    exit 2
+  fi
+  out=$root/build/cov/$build
+  cov_flags=(--coverage-line --coverage-user)
+  mkdir -p "$out/data"
+fi
 mkdir -p "$out"
 cd "$root"
 
@@ -29,11 +40,11 @@ filelist=$out/files.f
 cmp -s "$filelist.$$" "$filelist" || mv "$filelist.$$" "$filelist"
 rm -f "$filelist.$$"
 
-# large runs take their scenes from the generator at test time
+# measurement runs take their scenes from the generator at test time
 plusargs=(+TEST="$test_name")
 case $test_name in
   throughput | accuracy)
-    jobs=${JOBS:-200}
+    jobs=${JOBS:-2000}
     python3 dv/scripts/hd_scene.py --build "$build" --jobs "$jobs" --seed "$seed" \
       --out "$out/scenes_${test_name}_$jobs.txt"
     plusargs+=(+CASES="$out/scenes_${test_name}_$jobs.txt" +JOBS="$jobs" +TIMEOUT=$((jobs * 5000 + 500000)))
@@ -46,11 +57,19 @@ log=$out/${test_name}_${simulator}_$seed.log
 if [ "$simulator" = verilator ]; then
   binary=$out/obj/Vtb
   sources=$(grep -v '^[+-]' "$filelist"; cat dv/tb/hd_tb.f | grep -v '^[+-]')
-  if [ ! -x "$binary" ] || [ -n "$(find $sources dv/tb "$filelist" -newer "$binary" 2>/dev/null | head -1)" ]; then
+  # the stamp is taken before the build, so an edit made during the build still counts as newer
+  stamp=$out/obj/build.stamp
+  if [ ! -x "$binary" ] || [ ! -f "$stamp" ] ||
+    [ -n "$(find $sources dv/tb "$filelist" -newer "$stamp" 2>/dev/null | head -1)" ]; then
+    mkdir -p "$out/obj"
+    touch "$stamp.new"
     verilator --binary --timing --assert -j "$(nproc)" --top-module tb -f "$filelist" \
       --x-assign unique --x-initial unique --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-      -Mdir "$out/obj" -o Vtb > "$out/build.log" 2>&1 || { tail -40 "$out/build.log"; exit 1; }
+      "${cov_flags[@]}" -Mdir "$out/obj" -o Vtb > "$out/build.log" 2>&1 ||
+      { tail -40 "$out/build.log"; exit 1; }
+    mv "$stamp.new" "$stamp"
   fi
+  [ "$coverage" = 1 ] && plusargs+=(+verilator+coverage+file+"$out/data/${test_name}_$seed.dat")
   status=0
   "$binary" +verilator+seed+"$seed" +verilator+rand+reset+2 +verilator+error+limit+1000 \
     "${plusargs[@]}" > "$log" 2>&1 || status=$?

@@ -53,18 +53,10 @@ def orthonormalize(b, rank_frac, rank_floor):
     top = max(rdiag) if rdiag else 0.0
     limit = rank_frac / 65536.0 * top
     rank = sum(1 for r in rdiag if r >= rank_floor and r >= limit and r > 0)
-    # a column near the floor may be kept or dropped, and a rank near a limit may go either way
-    floor_clear = all(not 0.8 * rank_floor <= r <= 1.25 * rank_floor for r in rdiag)
-    rank_clear = floor_clear and all(not 0.8 * limit <= r <= 1.25 * limit for r in rdiag)
-    orthonormalize.kept = kept
-    return q, rank, rank_clear, floor_clear
-
-
-def weak_columns(b, q, rank_floor):
-    """Columns of q whose r_kk lies below eight times the floor."""
-    kept = orthonormalize.kept
-    r = np.abs(np.diag(q.conj().T @ b[:, kept])) if kept else []
-    return [k for k, value in enumerate(r) if value < 8 * rank_floor]
+    # a rank near either limit may go either way in 20 bits, so it is compared only when clear
+    rank_clear = all(not 0.8 * rank_floor <= r <= 1.25 * rank_floor
+                     and not 0.8 * limit <= r <= 1.25 * limit for r in rdiag)
+    return q, rank, rank_clear
 
 
 def scores(q, codebook, num_ch, cw_count):
@@ -93,15 +85,11 @@ def find_peaks(score, num_angles, thr_frac):
     candidates.sort(key=lambda c: (-c[0], c[1]))
     above = [c for c in candidates if c[0] >= threshold]
     chosen = above[:num_angles]
-    rest = [c for c in candidates if c not in chosen]
 
-    clear = all(c[0] >= threshold * MARGIN for c in chosen)
-    if rest:
-        best = rest[0][0]
-        if chosen and best * MARGIN > chosen[-1][0]:
-            clear = False
-        if len(chosen) < num_angles and best * MARGIN > threshold:
-            clear = False
+    # the next candidate is the best peak above the threshold that is not reported
+    qualifies = True
+    if chosen and len(above) > len(chosen):
+        qualifies = chosen[-1][0] >= above[len(chosen)][0] * MARGIN
 
     peaks = []
     for value, index, width in chosen:
@@ -115,36 +103,24 @@ def find_peaks(score, num_angles, thr_frac):
             denom = 2 * (lower - 2 * value + upper)
             offset = 0.0 if denom == 0 else (lower - upper) / denom
             offset = min(0.5, max(-0.5, offset))
-        # a peak this close to the midpoint can round to either codeword
-        if width == 1 and abs(offset) > 0.375:
-            clear = False
         peaks.append((index, offset, edge))
-    return peaks, clear
+    return peaks, qualifies
 
 
 def estimate(samples, codebook, job, rank_frac=0x100, rank_floor=0x40):
     exponent = block_exponent(samples)
     cov = covariance(samples, job["num_ch"], job["num_sub"])
     b = basis(cov, job["num_basis"], job["fb_en"])
-    q, rank, rank_clear, floor_clear = orthonormalize(b, rank_frac, rank_floor)
+    q, rank, rank_clear = orthonormalize(b, rank_frac, rank_floor)
     result = {
         "exponent": exponent,
         "rank": rank,
         "rank_clear": rank_clear,
         "peaks": [],
-        "clear": True,
+        "qualifies": True,
     }
     if rank == 0:
         return result
     s = scores(q, codebook, job["num_ch"], job["cw_count"])
-    peaks, clear = find_peaks(s, job["num_angles"], job["thr_frac"])
-    # columns barely above the floor are mostly rounding noise in 20 bits, so the peaks must not
-    # depend on them
-    strong = [k for k in range(q.shape[1]) if k not in weak_columns(b, q, rank_floor)]
-    if len(strong) < q.shape[1] and strong:
-        robust, _ = find_peaks(scores(q[:, strong], codebook, job["num_ch"], job["cw_count"]),
-                               job["num_angles"], job["thr_frac"])
-        clear = clear and sorted(p[0] for p in robust) == sorted(p[0] for p in peaks)
-    result["peaks"] = peaks
-    result["clear"] = clear and floor_clear
+    result["peaks"], result["qualifies"] = find_peaks(s, job["num_angles"], job["thr_frac"])
     return result

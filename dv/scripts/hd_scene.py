@@ -129,7 +129,7 @@ def main():
     codebook = make_codebook(build)
     kinds = {"rank": ["zero", "zero_channel", "same_channels"]}.get(args.kind, [args.kind])
 
-    clear = 0
+    qualifying = 0
     with open(args.out, "w") as out:
         out.write(f"build {args.build}\n")
         payload, words = pack(codebook)
@@ -151,7 +151,7 @@ def main():
             write_words(out, words)
             peaks = result["peaks"]
             out.write(f"expect {result['exponent']} {result['rank']} {int(result['rank_clear'])} "
-                      f"{len(peaks)} {int(result['clear'])}")
+                      f"{len(peaks)} {int(result['qualifies'])}")
             for p in range(4):
                 if p < len(peaks):
                     position, offset, edge = peaks[p]
@@ -159,8 +159,8 @@ def main():
                 else:
                     out.write(" 0 0 0")
             out.write("\n")
-            clear += result["clear"]
-    print(f"{args.jobs} scenes, {clear} clear, written to {args.out}")
+            qualifying += result["qualifies"]
+    print(f"{args.jobs} scenes, {qualifying} qualify for accuracy, written to {args.out}")
 
 
 if __name__ == "__main__":

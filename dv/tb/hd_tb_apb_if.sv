@@ -1,3 +1,5 @@
+// the response is read by the host class only
+/* verilator lint_off UNUSEDSIGNAL */
 interface hd_tb_apb_if (
     input logic clk_i
 );

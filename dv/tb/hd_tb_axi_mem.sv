@@ -1,3 +1,10 @@
+// a behavioral model: byte addresses are 64-bit, and its processes use blocking assignments
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off PROCASSINIT */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off VARHIDDEN */
 module hd_tb_axi_mem #(
     parameter int unsigned DataW = 128,
     parameter type axi_req_t = hd_pkg::hd_axi128_req_t,

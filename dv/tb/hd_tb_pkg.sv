@@ -1,3 +1,10 @@
+// record fields are bytes and ints by design, and several model fields serve only some tests
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNDRIVEN */
+/* verilator lint_off VARHIDDEN */
+/* verilator lint_off DECLFILENAME */
 package hd_tb_pkg;
 
   import hd_pkg::*;
@@ -5,6 +12,9 @@ package hd_tb_pkg;
   typedef byte unsigned bytes_t[$];
 
   int unsigned error_count = 0;
+
+  // 0.05 grid step in units of 2^-15 step
+  localparam int OffsetTolerance = 1638;
 
   typedef enum int {
     CorruptNone,
@@ -123,6 +133,56 @@ package hd_tb_pkg;
       lock.put(1);
     endtask
 
+    // Reads poll_addr in back-to-back transfers with no idle cycle between them, then makes the
+    // given access in the cycle after the read that saw the value, so it meets the first cycle.
+    task automatic poll_then_access(logic [11:0] poll_addr, logic [31:0] mask, logic [31:0] value,
+                                    int unsigned limit, input bit write, input logic [11:0] addr,
+                                    input logic [31:0] wdata, output logic [31:0] rdata,
+                                    output bit error, output int unsigned polls);
+      hd_apb_req_t req = '0;
+      int unsigned cycles = 0;
+      bit found = 0;
+      polls = 0;
+      lock.get(1);
+      @(posedge bus.clk_i);
+      req.psel  = 1'b1;
+      req.paddr = poll_addr;
+      bus.req <= req;
+      forever begin
+        @(posedge bus.clk_i);
+        req.penable = 1'b1;
+        bus.req <= req;
+        do begin
+          @(posedge bus.clk_i);
+          cycles++;
+          if (cycles > limit) begin
+            fail($sformatf("%03x: no response or no match after %0d cycles", poll_addr, limit));
+            bus.req <= '0;
+            lock.put(1);
+            return;
+          end
+        end while (!bus.rsp.pready);
+        rdata = bus.rsp.prdata;
+        error = bus.rsp.pslverr;
+        if (found) break;
+        polls++;
+        found = !error && (rdata & mask) == value;
+        req = '0;
+        req.psel = 1'b1;
+        if (found) begin
+          req.pwrite = write;
+          req.paddr  = addr;
+          req.pwdata = wdata;
+          req.pstrb  = write ? 4'hF : 4'h0;
+        end else begin
+          req.paddr = poll_addr;
+        end
+        bus.req <= req;
+      end
+      bus.req <= '0;
+      lock.put(1);
+    endtask
+
     task automatic write(logic [11:0] addr, logic [31:0] data, bit expect_error = 0);
       logic [31:0] rdata;
       bit error;
@@ -173,7 +233,7 @@ package hd_tb_pkg;
     int num_ch, num_basis, num_angles, num_sub, num_snap, num_virt, fb_en, cw_count, bank;
     logic [15:0] thr_frac;
     logic [31:0] samples[$];
-    int exponent, rank, rank_clear, peak_count, clear;
+    int exponent, rank, rank_clear, peak_count, qualifies;
     int peak_index[4], peak_offset[4], peak_edge[4];
   endclass
 
@@ -245,7 +305,7 @@ package hd_tb_pkg;
               scene.rank,
               scene.rank_clear,
               scene.peak_count,
-              scene.clear
+              scene.qualifies
           ));
           for (int p = 0; p < 4; p++) begin
             void'($fscanf(fd, "%d %d %d", scene.peak_index[p], scene.peak_offset[p],
@@ -296,10 +356,10 @@ package hd_tb_pkg;
   class hd_ref_model;
     hd_ring_model rings[4];
     int records_checked = 0;
-    int clear_scenes = 0;
-    int clear_matched = 0;
-    int offset_checked = 0;
-    int offset_failed = 0;
+    int qualifying_scenes = 0;
+    int matched_scenes = 0;
+    int matched_peaks = 0;
+    int offsets_within = 0;
 
     function new();
       for (int r = 0; r < 4; r++) rings[r] = new(r);
@@ -445,27 +505,31 @@ package hd_tb_pkg;
       if (edge_mask[p]) fail($sformatf("%s: stray edge bit", where));
       if (edge_mask[7:4] != 0) fail($sformatf("%s: edge mask bits 7:4", where));
 
-      // model comparison where the model's peaks stand clear
-      if (!scene.clear) return;
-      clear_scenes++;
+      // accuracy figures over scenes that qualify by the model
+      if (!scene.qualifies) return;
+      qualifying_scenes++;
       if (count != scene.peak_count) matched = 0;
-      for (int m = 0; m < scene.peak_count && matched; m++) begin
+      for (int m = 0; m < scene.peak_count; m++) begin
         bit found = 0;
         for (int p = 0; p < count; p++) begin
           if (seen_index[p] == scene.peak_index[m]) begin
             int delta = seen_offset[p] - scene.peak_offset[m];
             found = 1;
-            offset_checked++;
-            if (delta > 1638 || delta < -1638) begin
-              offset_failed++;
-              $display("note: %s peak %0d offset %0d, model %0d (units of 2^-15 step)", where,
-                       seen_index[p], seen_offset[p], scene.peak_offset[m]);
-            end
+            matched_peaks++;
+            if (delta <= OffsetTolerance && delta >= -OffsetTolerance) offsets_within++;
+            else
+              $display(
+                  "note: %s peak %0d offset %0d, model %0d (units of 2^-15 step)",
+                  where,
+                  seen_index[p],
+                  seen_offset[p],
+                  scene.peak_offset[m]
+              );
           end
         end
         if (!found) matched = 0;
       end
-      if (matched) clear_matched++;
+      if (matched) matched_scenes++;
       else begin
         string seen = "", model = "";
         for (int p = 0; p < count; p++) seen = {seen, $sformatf(" %0d", seen_index[p])};
@@ -485,15 +549,26 @@ package hd_tb_pkg;
     endfunction
 
     function automatic void check_accuracy(bit judge);
-      $display("accuracy: %0d of %0d clear scenes matched, %0d offsets checked, %0d off",
-               clear_matched, clear_scenes, offset_checked, offset_failed);
+      real index_rate = qualifying_scenes > 0 ? 100.0 * matched_scenes / qualifying_scenes : 0.0;
+      real offset_rate = matched_peaks > 0 ? 100.0 * offsets_within / matched_peaks : 0.0;
+      $display("accuracy: peak indices match in %0d of %0d qualifying scenes (%.2f%%, target 99%%)",
+               matched_scenes, qualifying_scenes, index_rate);
+      $display("accuracy: %0d of %0d matched offsets within 0.05 step (%.2f%%, target 100%%)",
+               offsets_within, matched_peaks, offset_rate);
       if (!judge) return;
-      if (offset_failed > 0) fail($sformatf("%0d offsets beyond 0.05 grid step", offset_failed));
-      if (clear_scenes > 0 && (clear_scenes - clear_matched) * 100 > clear_scenes) begin
+      if (qualifying_scenes == 0) fail("no qualifying scene");
+      if ((qualifying_scenes - matched_scenes) * 100 > qualifying_scenes) begin
         fail($sformatf(
-             "peak indices differ from the model in %0d of %0d clear scenes",
-             clear_scenes - clear_matched,
-             clear_scenes
+             "peak indices differ from the model in %0d of %0d qualifying scenes",
+             qualifying_scenes - matched_scenes,
+             qualifying_scenes
+             ));
+      end
+      if (offsets_within != matched_peaks) begin
+        fail($sformatf(
+             "%0d of %0d matched offsets beyond 0.05 grid step",
+             matched_peaks - offsets_within,
+             matched_peaks
              ));
       end
     endfunction

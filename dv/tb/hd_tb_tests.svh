@@ -264,6 +264,7 @@ task automatic corrupt_codebook(corrupt_e kind);
   reg_check(RegFaultStatus, 32'(1 << FsCbLoad), 32'(1 << FsCbLoad), "codebook load source");
   desc.bank = 8'd1;
   submit(0, desc, scene, FaultBankInvalid);
+  wait_admitted(0, desc_prod[0] - 16'd1);
   for (int r = 1; r < 4; r++) submit_scene(r);
 endtask
 
@@ -481,6 +482,19 @@ task automatic recover_after_reset(bit full_reset);
   consumer_run = 1;
 endtask
 
+// a write and a read in the first cycle after STATUS.IN_SERVICE returns
+task automatic access_after_service();
+  logic [31:0] data;
+  bit error;
+  int unsigned polls;
+  host.poll_then_access(RegStatus, 32'h1, 32'h1, 200_000, 1'b1, RegRetry, 32'h5, data, error,
+                        polls);
+  if (error) fail("write in the first cycle after the engine reset got pslverr");
+  $display("engine reset: back in service after %0d status reads", polls);
+  reg_check(RegRetry, 32'h5, 32'hF, "RETRY written in the first cycle in service");
+  reg_write(RegRetry, 32'h3);
+endtask
+
 task automatic test_reset();
   int jobs = 24;
   int k;
@@ -504,8 +518,7 @@ task automatic test_reset();
   $display("engine reset requested at %0t", $time);
   reg_write(RegCtrl, 32'h3);
   reg_check(RegStatus, 32'h4, 32'h5, "STATUS during the engine reset");
-  reg_poll(RegStatus, 32'h4, 32'h0, 200_000, "engine reset end");
-  reg_check(RegId, IdValue, '1, "ID right after the engine reset");
+  access_after_service();
   reg_check(RegStatus, 32'h1, 32'h7, "STATUS after the engine reset");
   for (int r = 0; r < 4; r++) begin
     reg_check(ring_reg(r, OffRingStatus), 32'h0, 32'h3, "ring enable after the engine reset");
@@ -852,6 +865,305 @@ task automatic test_admission();
   check_rings_done();
 endtask
 
+// reaction classes on one source of each kind
+bit pair_left_idle = 0;
+
+always @(posedge clk) if (rst_n && fault_pair != FaultPairIdle) pair_left_idle <= 1'b1;
+
+task automatic set_class(int source, int class_level);
+  if (source < 16) begin
+    reg_write(RegFaultClass0,
+              32'h5545_5555 & ~(32'h3 << (2 * source)) | (32'(class_level) << (2 * source)));
+  end else begin
+    reg_write(RegFaultClass1,
+              32'h55 & ~(32'h3 << (2 * (source - 16))) | (32'(class_level) << (2 * (source - 16))));
+  end
+endtask
+
+task automatic restore_classes();
+  reg_write(RegFaultClass0, 32'h5545_5555);
+  reg_write(RegFaultClass1, 32'h55);
+endtask
+
+task automatic trigger_source(int source, output logic [15:0] index);
+  hd_scene scene = take_scene();
+  index = desc_prod[0];
+  case (source)
+    FsE2eCrc: submit(0, scene_desc(scene), scene, FaultDescCrc, CorruptCrc);
+    FsAxiRead: submit(0, scene_desc(scene), scene, FaultSnapAxi, CorruptNone, CorruptReadError);
+    FsCfgReject: submit_shape(0, FaultCfgBasis, 2, 3, 1, 1, 4, 2);
+    default: begin
+      reg_write(alive_reg(0, OffAliveCtrl), 32'h0201);
+      alive_pulse(0, 8'd7, 30);
+      alive_pulse(0, 8'd7, 30);
+    end
+  endcase
+endtask
+
+task automatic check_reaction(int source, int class_level);
+  string what = $sformatf("source %0d class %0d", source, class_level);
+  logic [15:0] index;
+  logic [31:0] data;
+
+  wait_pair_idle();
+  set_class(source, class_level);
+  pair_left_idle = 0;
+  trigger_source(source, index);
+  reg_poll(RegFaultStatus, 32'(1 << source), 32'(1 << source), 300_000, what);
+  repeat (8) @(posedge clk);
+
+  // fault pair, safe state and interrupts
+  if (class_level == 0 && (pair_left_idle || fault_pair != FaultPairIdle))
+    fail($sformatf("%s: fault pair left idle", what));
+  if (class_level > 0 && fault_pair != FaultPairFault)
+    fail($sformatf("%s: fault pair %b", what, fault_pair));
+  if (irq_error !== 1'b1) fail($sformatf("%s: irq_error_o low", what));
+  reg_check(RegIrqStatus, 32'h100, 32'h100, {what, " IRQ_STATUS.error"});
+  reg_check(RegSafeStatus, (class_level == 2) ? 32'h1 : 32'h0, 32'h1, {what, " SAFE_STATUS"});
+  reg_check(RegStatus, (class_level == 2) ? 32'h2 : 32'h0, 32'h2, {what, " STATUS.SAFE"});
+  reg_check(RegFaultFirst, 32'h8000_0000 | 32'(source), 32'h8000_001F, {what, " FAULT_FIRST"});
+  if (source == FsAliveStall) begin
+    reg_write(alive_reg(0, OffAliveCtrl), 32'h0200);
+    reg_write(alive_reg(0, OffAliveStatus), 32'hF);
+  end
+
+  // clearing the status returns the pair and the interrupt but not the safe state
+  restore_classes();
+  clear_faults();
+  repeat (8) @(posedge clk);
+  if (fault_pair != FaultPairIdle) fail($sformatf("%s: fault pair after clearing", what));
+  if (irq_error !== 1'b0) fail($sformatf("%s: irq_error_o after clearing", what));
+  reg_check(RegSafeStatus, (class_level == 2) ? 32'h1 : 32'h0, 32'h1, {
+            what, " SAFE_STATUS after clearing"});
+  if (class_level == 2) begin
+    consumer_run = 0;
+    reg_write(RegCtrl, 32'h3);
+    reg_poll(RegStatus, 32'h6, 32'h0, 200_000, {what, " engine reset"});
+    // the read error is answered once, so arm it again for a job that runs again
+    if (source == FsAxiRead && !model.rings[0].accepted.exists(int'(index))) begin
+      mem.set_read_error(snap_addr(0, index) + longint'(BusBytes), AxiRespSlvErr);
+    end
+    recover_after_reset(0);
+  end
+  wait_records(300_000);
+  clear_faults();
+endtask
+
+task automatic test_classes();
+  int sources[4] = '{FsE2eCrc, FsAxiRead, FsAliveStall, FsCfgReject};
+  bring_up(1, 4);
+  consumer_run = 1;
+  reg_write(RegIrqEnable, 32'h100);
+  for (int r = 0; r < 4; r++) submit_scene(r);
+  wait_records(200_000);
+  foreach (sources[i]) begin
+    for (int class_level = 0; class_level < 3; class_level++) begin
+      check_reaction(sources[i], class_level);
+      for (int r = 0; r < 4; r++) submit_scene(r);
+    end
+  end
+  wait_records(300_000);
+  check_rings_done();
+endtask
+
+// bank reload while jobs run on the other bank
+typedef struct {
+  int ring;
+  int index;
+  int scene_id;
+  int content;
+} bank_job_t;
+
+bank_job_t bank_jobs[$];
+bytes_t bank_reference[string];
+bit background_run = 0;
+bit background_done = 1;
+
+// bank content 1 holds the codewords in reverse order, which mirrors every peak
+function automatic hd_scene mirror_scene(hd_scene scene);
+  hd_scene copy = new();
+  copy.id = scene.id;
+  copy.num_ch = scene.num_ch;
+  copy.num_basis = scene.num_basis;
+  copy.num_angles = scene.num_angles;
+  copy.num_sub = scene.num_sub;
+  copy.num_snap = scene.num_snap;
+  copy.num_virt = scene.num_virt;
+  copy.fb_en = scene.fb_en;
+  copy.cw_count = scene.cw_count;
+  copy.bank = scene.bank;
+  copy.thr_frac = scene.thr_frac;
+  copy.samples = scene.samples;
+  copy.exponent = scene.exponent;
+  copy.rank = scene.rank;
+  copy.rank_clear = scene.rank_clear;
+  copy.peak_count = scene.peak_count;
+  copy.qualifies = scene.qualifies;
+  for (int p = 0; p < 4; p++) begin
+    copy.peak_index[p]  = (p < scene.peak_count) ? scene.cw_count - 1 - scene.peak_index[p] : 0;
+    copy.peak_offset[p] = -scene.peak_offset[p];
+    copy.peak_edge[p]   = scene.peak_edge[p];
+  end
+  return copy;
+endfunction
+
+// content -1 expects the bank-invalid fault
+task automatic bank_submit(int ring, hd_scene scene, int bank, int content);
+  hd_desc_t  desc = scene_desc(scene);
+  bank_job_t job;
+  desc.bank = 8'(bank);
+  if (content < 0) submit(ring, desc, scene, FaultBankInvalid);
+  else submit(ring, desc, (content == 1) ? mirror_scene(scene) : scene, FaultNone);
+  job.ring = ring;
+  job.index = int'(desc_prod[ring] - 16'd1);
+  job.scene_id = scene.id;
+  job.content = content;
+  bank_jobs.push_back(job);
+endtask
+
+function automatic bytes_t record_body(bytes_t data);
+  bytes_t body;
+  for (int i = 24; i < 64; i++) body.push_back(data[i]);
+  return body;
+endfunction
+
+// every run of a scene on the same bank content gives the same record body
+function automatic void check_bank_jobs(bit take_reference);
+  foreach (bank_jobs[i]) begin
+    bank_job_t job = bank_jobs[i];
+    string key = $sformatf("%0d:%0d", job.scene_id, job.content);
+    bytes_t body;
+    if (job.content < 0 || !model.rings[job.ring].accepted.exists(job.index)) continue;
+    // a wrong fault code is reported by the scoreboard
+    if (model.rings[job.ring].accepted[job.index][22] != 8'h00) continue;
+    body = record_body(model.rings[job.ring].accepted[job.index]);
+    if (!bank_reference.exists(key)) begin
+      if (take_reference) bank_reference[key] = body;
+      else fail($sformatf("scene %0d content %0d has no reference", job.scene_id, job.content));
+    end else if (bank_reference[key] != body) begin
+      fail($sformatf(
+           "ring %0d index %0d: scene %0d on bank content %0d differs from its quiet run",
+           job.ring,
+           job.index,
+           job.scene_id,
+           job.content
+           ));
+    end
+  end
+  bank_jobs.delete();
+endfunction
+
+// reversed codewords give the same scores, mirrored indices and negated offsets
+function automatic void check_mirror(int scene_id);
+  bytes_t plain = bank_reference[$sformatf("%0d:0", scene_id)];
+  bytes_t mirrored = bank_reference[$sformatf("%0d:1", scene_id)];
+  int count = plain[1];
+  if (plain[0] != mirrored[0] || plain[1] != mirrored[1] || plain[2] != mirrored[2] ||
+      plain[3] != mirrored[3]) begin
+    fail($sformatf(
+         "scene %0d: rank, count, exponent or edge mask differ on reversed codewords", scene_id));
+    return;
+  end
+  for (int p = 0; p < count; p++) begin
+    int index = int'(get_le(plain, 8 + 8 * p, 2));
+    int offset = int'($signed(16'(get_le(plain, 10 + 8 * p, 2))));
+    logic [31:0] score = get_le(plain, 12 + 8 * p, 4);
+    bit found = 0;
+    for (int q = 0; q < count; q++) begin
+      if (int'(get_le(
+              mirrored, 8 + 8 * q, 2
+          )) == Cfg.BankCodewords - 1 - index && int'($signed(
+              16'(get_le(mirrored, 10 + 8 * q, 2))
+          )) == -offset && get_le(
+              mirrored, 12 + 8 * q, 4
+          ) == score) begin
+        found = 1;
+      end
+    end
+    if (!found)
+      fail($sformatf("scene %0d: peak %0d has no mirror on reversed codewords", scene_id, index));
+  end
+endfunction
+
+task automatic wait_prefetched(int ring);
+  reg_poll(ring_reg(ring, OffRingStatus), 32'hF0, 32'h10, 200_000, "descriptor prefetch");
+endtask
+
+task automatic test_bank();
+  int scenes = cases.scenes.size();
+  logic [15:0] held;
+  bring_up(1, 4);
+  consumer_run = 1;
+  load_codebook(1, 1'b1, CorruptNone, 1'b1);
+  reg_check(RegBankStatus, 32'hA, 32'hF, "both banks VALID");
+
+  // quiet runs give the reference of each scene and content
+  for (int i = 0; i < scenes; i++) bank_submit(i % 4, cases.scenes[i], 0, 0);
+  for (int i = 0; i < 4; i++) bank_submit(i, cases.scenes[i], 1, 1);
+  wait_records(400_000);
+  check_bank_jobs(1);
+  for (int i = 0; i < 4; i++) check_mirror(cases.scenes[i].id);
+
+  // bank 0 traffic on rings 2 and 3 throughout the reloads
+  background_run  = 1;
+  background_done = 0;
+  fork
+    begin
+      int n = 0;
+      while (background_run) begin
+        bank_submit(2 + n % 2, cases.scenes[n%scenes], 0, 0);
+        n++;
+        repeat (200) @(posedge clk);
+      end
+      background_done = 1;
+    end
+  join_none
+
+  // a job holds bank 1 while its reload is queued, and a job admitted meanwhile is poisoned
+  bank_submit(0, cases.scenes[0], 1, 1);
+  held = desc_prod[0] - 16'd1;
+  wait_admitted(0, held);
+  reg_write(RegCtrl, 32'h0);
+  bank_submit(1, cases.scenes[1], 1, -1);
+  wait_prefetched(1);
+  start_codebook(1, CorruptNone, 1'b0);
+  begin
+    logic [31:0] data;
+    reg_read(RegBankStatus, data);
+    if (data[3:2] == 2'd2) fail("bank 1 still VALID after its load was started");
+  end
+  reg_write(RegCtrl, 32'h1);
+  wait_admitted(1, desc_prod[1] - 16'd1);
+  finish_codebook(1, 1'b1);
+  bank_submit(0, cases.scenes[2], 1, 0);
+  bank_submit(1, cases.scenes[3], 1, 0);
+
+  // both must be admitted before the next load makes bank 1 INVALID again
+  wait_admitted(0, desc_prod[0] - 16'd1);
+  wait_admitted(1, desc_prod[1] - 16'd1);
+
+  // a failed load leaves the bank unselectable
+  start_codebook(1, CorruptCrc, 1'b1);
+  finish_codebook(1, 1'b0);
+  reg_check(RegFaultStatus, 32'(1 << FsCbLoad), 32'(1 << FsCbLoad), "codebook load source");
+  bank_submit(0, cases.scenes[1], 1, -1);
+  wait_admitted(0, desc_prod[0] - 16'd1);
+  bank_submit(1, cases.scenes[2], 1, -1);
+  wait_admitted(1, desc_prod[1] - 16'd1);
+  reg_check(RegBankStatus, 32'h2, 32'hF, "bank 1 INVALID after the failed load");
+  clear_faults();
+
+  // a good load makes it selectable again
+  load_codebook(1, 1'b1, CorruptNone, 1'b1);
+  bank_submit(0, cases.scenes[3], 1, 1);
+  bank_submit(1, cases.scenes[0], 1, 1);
+  background_run = 0;
+  wait (background_done);
+  wait_records(400_000);
+  check_bank_jobs(0);
+  check_rings_done();
+endtask
+
 // measurements
 task automatic test_throughput();
   int jobs = 200;
@@ -872,9 +1184,9 @@ task automatic test_throughput();
     first = record_cycles[4];
     last = record_cycles[record_cycles.size()-1];
     per_job = real'(last - first) / real'(record_cycles.size() - 5);
-    $display("throughput: %.2f cycles per record over %0d records (target %0d)", per_job,
+    $display("throughput: %.3f cycles per record over %0d records (target %0d)", per_job,
              record_cycles.size() - 5, target);
-    if (per_job > real'(target)) fail($sformatf("throughput %.2f cycles per record", per_job));
+    if (per_job > real'(target)) fail($sformatf("throughput %.3f cycles per record", per_job));
   end
   $display("latency: worst %0d cycles from the last snapshot beat to the record", worst_latency);
   if (Cfg.NumCh == 16 && worst_latency > 3000) fail($sformatf("latency %0d cycles", worst_latency));
@@ -906,7 +1218,9 @@ string test_names[$] = '{
     "admission",
     "fullscale",
     "throughput",
-    "accuracy"
+    "accuracy",
+    "classes",
+    "bank"
 };
 
 `define HD_TB_TEST(name) \
@@ -932,3 +1246,5 @@ string test_names[$] = '{
 `HD_TB_TEST(fullscale)
 `HD_TB_TEST(throughput)
 `HD_TB_TEST(accuracy)
+`HD_TB_TEST(classes)
+`HD_TB_TEST(bank)

@@ -1,3 +1,11 @@
+// test code widens indices into 64-bit addresses and runs blocking processes on the clock
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off PROCASSINIT */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNUSEDPARAM */
+/* verilator lint_off SYNCASYNCNET */
 module tb;
   import hd_pkg::*;
   import hd_reg_pkg::*;
@@ -447,8 +455,17 @@ module tb;
   endtask
 
   // block setup after rst_ni
-  task automatic load_codebook(int bank, bit expect_valid = 1, corrupt_e corrupt = CorruptNone);
-    bytes_t payload = words_to_bytes(cases.codebook);
+  function automatic bytes_t codebook_payload(bit mirrored);
+    logic [31:0] words[$];
+    if (!mirrored) return words_to_bytes(cases.codebook);
+    for (int c = cases.cb_codewords - 1; c >= 0; c--) begin
+      for (int n = 0; n < cases.cb_nmax; n++) words.push_back(cases.codebook[c*cases.cb_nmax+n]);
+    end
+    return words_to_bytes(words);
+  endfunction
+
+  task automatic start_codebook(int bank, corrupt_e corrupt = CorruptNone, bit mirrored = 0);
+    bytes_t payload = codebook_payload(mirrored);
     bytes_t object;
     int mark_offset;
     if (corrupt == CorruptReplay) begin
@@ -463,9 +480,18 @@ module tb;
     reg_write(RegCbAddrLo, 32'(cb_addr(bank)));
     reg_write(RegCbAddrHi, 32'(cb_addr(bank) >> 32));
     reg_write(RegCbCmd, 32'h8000_0000 | 32'(bank));
+  endtask
+
+  task automatic finish_codebook(int bank, bit expect_valid);
     reg_poll(RegCbCmd, 32'h4000_0000, 32'h0, 200_000, "codebook load");
     reg_check(RegBankStatus, expect_valid ? 32'(2 << (2 * bank)) : 32'h0, 32'(3 << (2 * bank)),
               "bank state after load");
+  endtask
+
+  task automatic load_codebook(int bank, bit expect_valid = 1, corrupt_e corrupt = CorruptNone,
+                               bit mirrored = 0);
+    start_codebook(bank, corrupt, mirrored);
+    finish_codebook(bank, expect_valid);
   endtask
 
   task automatic setup_ring(int ring, int size_log2 = 4, int priority_level = 0,
@@ -567,6 +593,20 @@ module tb;
     end
   endtask
 
+  // DESC_CONS has passed the job, so its bank was judged at admission
+  task automatic wait_admitted(int ring, logic [15:0] index, int unsigned limit = 200_000);
+    logic [31:0] data;
+    longint unsigned start = cycle;
+    forever begin
+      reg_read(ring_reg(ring, OffDescCons), data);
+      if (16'(data[15:0] - index - 16'd1) < 16'h8000) break;
+      if (cycle - start > limit) begin
+        fail($sformatf("ring %0d index %0d not admitted after %0d cycles", ring, index, limit));
+        break;
+      end
+    end
+  endtask
+
   task automatic clear_faults();
     reg_write(RegFaultStatus, 32'hFFFFF);
     reg_write(RegIrqStatus, 32'h10F);
@@ -597,16 +637,18 @@ module tb;
 
   task automatic finish_test(string name);
     repeat (100) @(posedge clk);
-    // the throughput run reports accuracy but leaves the verdict to the accuracy run
-    if (model != null) model.check_accuracy(name != "throughput");
+    // accuracy is a statistical target, so only the accuracy run judges it
+    if (model != null) model.check_accuracy(name == "accuracy");
     $display("%0d records checked, %0d write errors answered, %0d errors",
              model == null ? 0 : model.records_checked, write_errors_seen, error_count);
     if (error_count == 0) begin
       $display("TEST PASSED %s", name);
       $finish;
     end else begin
+      // end with $finish after $error so that coverage data is still written
       $display("TEST FAILED %s", name);
-      $fatal(1, "%0d errors", error_count);
+      $error("%0d errors", error_count);
+      $finish;
     end
   endtask
 
