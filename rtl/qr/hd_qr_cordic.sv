@@ -15,7 +15,6 @@ module hd_qr_cordic
     input logic [TagW-1:0] tag_i,
     input logic signed [QrW-1:0] x_i,
     input logic signed [QrW-1:0] y_i,
-    input logic [QrW-1:0] floor_i,
 
     input logic ext_neg_i,
     input logic ext_ident_i,
@@ -39,13 +38,9 @@ module hd_qr_cordic
 
   logic neg_q;
   logic ident_q;
-  logic below_floor;
+  logic zero_input;
   logic use_ident;
   logic use_neg;
-  logic signed [QrW:0] floor_pos;
-  logic signed [QrW:0] floor_neg;
-  logic signed [QrW:0] x_ext;
-  logic signed [QrW:0] y_ext;
   logic signed [CordicW-1:0] x_wide;
   logic signed [CordicW-1:0] y_wide;
 
@@ -56,19 +51,15 @@ module hd_qr_cordic
   logic signed [CordicW-1:0] stage_x[CordicIters+1];
   logic signed [CordicW-1:0] stage_y[CordicIters+1];
 
-  // A vectoring input with both parts inside the floor applies the identity rotation to its row,
-  // because CORDIC on a near-zero vector turns by a fixed, meaningless angle.
-  assign floor_pos = $signed({1'b0, floor_i});
-  assign floor_neg = -floor_pos;
-  assign x_ext = (QrW + 1)'(x_i);
-  assign y_ext = (QrW + 1)'(y_i);
-  assign below_floor = (x_ext < floor_pos) && (x_ext > floor_neg)
-      && (y_ext < floor_pos) && (y_ext > floor_neg);
+  // Only an exactly zero vectoring input applies the identity rotation, because CORDIC would turn
+  // it by a fixed, meaningless angle. A small input is still rotated, since skipping it would drop
+  // its imaginary part from the row and bend every later column.
+  assign zero_input = (x_i == '0) && (y_i == '0);
 
   always_comb begin
     if (vec_i) begin
-      use_ident = below_floor;
-      use_neg   = !below_floor && x_i[QrW-1];
+      use_ident = zero_input;
+      use_neg   = !zero_input && x_i[QrW-1];
     end else if (ExtCtrl) begin
       use_ident = ext_ident_i;
       use_neg   = ext_neg_i;

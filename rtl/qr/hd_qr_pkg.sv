@@ -5,7 +5,8 @@ package hd_qr_pkg;
   // cordic word
   localparam int unsigned CordicIters = 18;
   localparam int unsigned CordicGuard = 2;
-  localparam int unsigned CordicFrac = 2;
+  // Six fraction bits keep the truncation of 18 micro-rotations well below the output LSB.
+  localparam int unsigned CordicFrac = 6;
   localparam int unsigned CordicW = QrW + CordicGuard + CordicFrac;
   localparam int unsigned CordicLatency = CordicIters + 4;
 

@@ -17,15 +17,15 @@ RANK_FRAC = 100
 FAULT_SNAP_CRC = 0x21
 
 
-def below_floor(first, second, floor):
-    """A vectoring input counts as below the floor when both of its parts are."""
-    return abs(first) < floor and abs(second) < floor
+def is_zero(first, second):
+    """Only a vectoring input whose parts are both zero keeps the identity rotation."""
+    return first == 0 and second == 0
 
 
-def givens_qr(basis, floor):
+def givens_qr(basis):
     """Return (rdiag, qh, exact) with r_kk real and non-negative and qh scaled by 2^17.
 
-    exact is false when the floor rule dropped a part of a non-zero vectoring input.
+    exact is false when a vectoring met a residual too small to give a defined rotation.
     """
     num_ch, num_basis = basis.shape
     stored = np.zeros((num_basis, num_basis + num_ch), dtype=complex)
@@ -34,15 +34,15 @@ def givens_qr(basis, floor):
         row = np.concatenate([basis[i].astype(complex), np.zeros(num_ch, dtype=complex)])
         row[num_basis + i] = IDENTITY_SCALE
         for k in range(num_basis):
-            if below_floor(row[k].real, row[k].imag, floor):
-                exact = exact and abs(row[k].imag) < 1e-6
+            if abs(row[k]) < 1e-6:
+                exact = exact and is_zero(row[k].real, row[k].imag)
+                row[k] = 0.0
             else:
                 row[k:] *= np.conj(row[k]) / abs(row[k])
             head = row[k].real
             r_kk = stored[k, k].real
             norm = np.hypot(r_kk, head)
-            if below_floor(r_kk, head, floor):
-                exact = exact and norm < 1e-6
+            if norm < 1e-6:
                 continue
             c, s = r_kk / norm, head / norm
             stored[k, k:], row[k:] = (c * stored[k, k:] + s * row[k:],
@@ -148,6 +148,12 @@ def make_cases(cfg, rng):
     basis[num_ch - 1, num_basis - 1] += 120
     cases.append(Case("weak_column", basis))
 
+    # a column whose every entry lies below the floor while its norm stays above it
+    basis = random_basis(num_ch, num_basis, rng)
+    small = rng.uniform(-60, 60, num_ch) + 1j * rng.uniform(-60, 60, num_ch)
+    basis[:, num_basis - 1] = np.round(small.real) + 1j * np.round(small.imag)
+    cases.append(Case("small_column", basis))
+
     # jobs that pass as one beat
     cases.append(Case("fault", np.zeros((num_ch, num_basis), dtype=complex), fault=FAULT_SNAP_CRC))
     cases.append(Case("fault_after", random_basis(num_ch, num_basis, rng)))
@@ -178,7 +184,7 @@ def main():
     lines = []
     for tag, case in enumerate(cases):
         num_ch, num_basis = case.basis.shape
-        rdiag, qh, exact = givens_qr(case.basis, RANK_FLOOR)
+        rdiag, qh, exact = givens_qr(case.basis)
         kept = rdiag >= RANK_FLOOR
         qh[~kept] = 0
         rank, clear = rank_of(rdiag, RANK_FLOOR, RANK_FRAC)

@@ -12,12 +12,12 @@ module tb_qr;
 
   // Q^H entries may differ from the model by 2^-9 of full scale (2^17) in rows whose r_kk is at
   // least 2^12, and by 2^20 / r_kk below that, because the error of a row grows as 1 / r_kk.
-  // Rows with r_kk below 2^10 are checked for r_kk, the valid flag and the rank only, because
-  // rounding in the 20-bit residuals dominates them. r_kk may differ by 2^-10 of its value
+  // That allows about 8 LSB of rounding in the 20-bit residuals. Rows with r_kk below 64 are
+  // checked for r_kk, the valid flag and the rank only. r_kk may differ by 2^-10 of its value
   // plus 16.
   localparam real QhTolerance = 256.0;
   localparam real QhToleranceRdiag = 4096.0;
-  localparam real QhCheckedRdiag = 1024.0;
+  localparam real QhCheckedRdiag = 64.0;
   localparam real RdiagRelTolerance = 1.0 / 1024.0;
   localparam real RdiagAbsTolerance = 16.0;
 
