@@ -26,30 +26,6 @@ module hd_fv_e2e_check
   localparam int unsigned BusBytes = Cfg.AxiDataW / 8;
   localparam int unsigned CountW = $clog2(BusBytes + 1);
   localparam int unsigned PendIdxW = $clog2(PendDepth);
-  localparam logic [31:0] CrcPoly = 32'hEDB88320;
-
-  // serial crc-32 (ieee 802.3, reflected) over the first count bytes
-  function automatic logic [31:0] crc_bytes(logic [31:0] crc, logic [Cfg.AxiDataW-1:0] data,
-                                            logic [CountW-1:0] count);
-    logic [31:0] state;
-    state = crc;
-    for (int i = 0; i < BusBytes; i++) begin
-      if (CountW'(i) < count) begin
-        for (int k = 0; k < 8; k++) begin
-          if (state[0] ^ data[8*i+k]) state = (state >> 1) ^ CrcPoly;
-          else state = state >> 1;
-        end
-      end
-    end
-    return state;
-  endfunction
-
-  // the running state and the data are taken apart, which crc linearity
-  // allows and which lets the solver match equal terms
-  function automatic logic [31:0] crc_update(logic [31:0] crc, logic [Cfg.AxiDataW-1:0] data,
-                                             logic [CountW-1:0] count);
-    return crc_bytes(crc, '0, count) ^ crc_bytes('0, data, count);
-  endfunction
 
   function automatic logic [7:0] cap(logic [8:0] value, logic [7:0] limit);
     return (value > {1'b0, limit}) ? limit : value[7:0];
@@ -112,6 +88,14 @@ module hd_fv_e2e_check
   pend_t head;
   // verilator lint_on UNUSEDSIGNAL
 
+  // crc over the beat, split as in the pipeline: the running state advanced
+  // over the byte count, and the data term over the valid bytes moved to the
+  // top of a zero beat
+  logic [CountW-1:0] crc_count;
+  logic [Cfg.AxiDataW-1:0] crc_aligned;
+  logic [31:0] crc_adv[BusBytes/4];
+  logic [31:0] crc_term;
+
   always_comb begin
     stream = beat_i.tag.stream;
     cur = track_q[stream];
@@ -119,9 +103,38 @@ module hd_fv_e2e_check
     if (last_bytes == '0) last_bytes = CountW'(BusBytes);
     crc_data = beat_data_i;
     if (beat_i.first) crc_data[96+:32] = '0;
-    crc_start = beat_i.first ? 32'hFFFF_FFFF : cur.crc;
-    if (beat_i.last) crc_next = crc_update(crc_start, crc_data, last_bytes);
-    else crc_next = crc_update(crc_start, crc_data, CountW'(BusBytes));
+    crc_start   = beat_i.first ? 32'hFFFF_FFFF : cur.crc;
+    crc_count   = beat_i.last ? last_bytes : CountW'(BusBytes);
+    crc_aligned = '0;
+    for (int i = 0; i < BusBytes; i++) begin
+      if (CountW'(i) < crc_count) crc_aligned[8*i+:8] = crc_data[8*i+:8];
+    end
+    crc_aligned = crc_aligned << (8 * (BusBytes - 32'(crc_count)));
+  end
+
+  for (genvar k = 0; k < BusBytes / 4; k++) begin : g_adv
+    hd_crc32 #(
+        .Bytes(4 * (k + 1))
+    ) u_adv (
+        .crc_i (crc_start),
+        .data_i('0),
+        .crc_o (crc_adv[k])
+    );
+  end
+
+  hd_crc32 #(
+      .Bytes(BusBytes)
+  ) u_term (
+      .crc_i (32'h0),
+      .data_i(crc_aligned),
+      .crc_o (crc_term)
+  );
+
+  always_comb begin
+    crc_next = crc_term;
+    for (int k = 0; k < BusBytes / 4; k++) begin
+      if (32'(crc_count) == 4 * (k + 1)) crc_next = crc_adv[k] ^ crc_term;
+    end
     hdr_counter = beat_data_i[32+:16];
     diff = hdr_counter - cur.ref_cnt;
     skip_now = cap({1'b0, cur.skip} + {1'b0, beat_i.tag.skip_add}, skip_limit_i);

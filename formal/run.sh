@@ -1,14 +1,15 @@
 #!/usr/bin/env bash
-# Runs every proof task and fails unless each one passes.
+# Runs every proof task, or those of the .sby files given, and fails unless
+# each one passes.
 set -u
 
 cd "$(dirname "$0")"
-out=../build/formal
+out=${FORMAL_OUT:-../build/formal}
 limit=${FORMAL_TIMEOUT:-600}
 mkdir -p "$out"
 
 failed=0
-for sby_file in hd_fv_*.sby; do
+for sby_file in ${@:-hd_fv_*.sby}; do
   name=${sby_file%.sby}
   for task in $(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^$/d;p}' "$sby_file"); do
     log="$out/${name}_${task}.log"
