@@ -769,10 +769,14 @@ endtask
 
 task automatic test_safe();
   int unsigned reads_before, writes_before, records_before;
+  logic [7:0] own_before;
   bring_up(1, 4);
   consumer_run = 1;
+
+  // jobs are still in the pipeline when the safe state stops their records
+  reg_write(RegWatchdog, 32'd2000);
   for (int j = 0; j < 8; j++) submit_scene(j % 4);
-  repeat (3000) @(posedge clk);
+  repeat (1500) @(posedge clk);
   enter_safe();
   reg_check(RegStatus, 32'h2, 32'h2, "STATUS.SAFE");
   repeat (3000) @(posedge clk);
@@ -784,6 +788,16 @@ task automatic test_safe();
   if (mem.reads_accepted != reads_before) fail("read request in the safe state");
   if (mem.writes_accepted != writes_before) fail("write request in the safe state");
   if (model.records_checked != records_before) fail("record written in the safe state");
+
+  // held stages trip no watchdog, so the own counter keeps its period of 1,000 cycles
+  reg_check(RegFaultStatus, 32'h0, 32'(1 << FsWatchdog), "no stage watchdog in the safe state");
+  reg_check(RegSafeStatus, 32'h1, 32'h3, "own counter not held in the safe state");
+  own_before = own_alive_count;
+  repeat (10_000) @(posedge clk);
+  if (8'(own_alive_count - own_before) < 8'd9 || 8'(own_alive_count - own_before) > 8'd11)
+    fail($sformatf("own counter moved by %0d in 10,000 cycles of the safe state",
+                   8'(own_alive_count - own_before)));
+  reg_write(RegWatchdog, 32'h1_0000);
 
   // leave by the engine reset
   consumer_run = 0;
@@ -1180,12 +1194,23 @@ task automatic test_throughput();
   wait_records(100_000 + jobs * 2000);
   check_rings_done();
   if (record_cycles.size() > 8) begin
-    // skip the fill of the pipeline
+    // the slope of a least-squares fit over every record after the fill, because the
+    // random write back-pressure moves single record times by up to a few tens of cycles
+    int count = record_cycles.size() - 4;
+    real mean_index = 0.0, mean_cycle = 0.0, covariance = 0.0, variance = 0.0;
     first = record_cycles[4];
     last = record_cycles[record_cycles.size()-1];
-    per_job = real'(last - first) / real'(record_cycles.size() - 5);
-    $display("throughput: %.3f cycles per record over %0d records (target %0d)", per_job,
-             record_cycles.size() - 5, target);
+    for (int i = 4; i < record_cycles.size(); i++) begin
+      mean_index += real'(i) / real'(count);
+      mean_cycle += real'(record_cycles[i] - first) / real'(count);
+    end
+    for (int i = 4; i < record_cycles.size(); i++) begin
+      covariance += (real'(i) - mean_index) * (real'(record_cycles[i] - first) - mean_cycle);
+      variance += (real'(i) - mean_index) * (real'(i) - mean_index);
+    end
+    per_job = covariance / variance;
+    $display("throughput: %.3f cycles per record over %0d records (target %0d), end points %.3f",
+             per_job, count, target, real'(last - first) / real'(count - 1));
     if (per_job > real'(target)) fail($sformatf("throughput %.3f cycles per record", per_job));
   end
   $display("latency: worst %0d cycles from the last snapshot beat to the record", worst_latency);
