@@ -65,8 +65,8 @@ First review
        angle, the rank came out as Kb and angles were reported for an empty
        scene.
      - high
-     - Absolute floor on r_kk, identity rotation below it, no angles at rank
-       zero.
+     - Absolute floor on r_kk, identity rotation for an exactly zero
+       vectoring input, no angles at rank zero.
      - ``unit-qr`` rank-deficient bases, ``lowrank`` at the top level
    * - DR7
      - A self-test that fired while its bank was being reloaded raised a

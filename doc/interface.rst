@@ -488,7 +488,8 @@ B is scaled by a power of two so that its largest real or imaginary part lies
 in [2^15, 2^16), which does not change Q.
 
 Orthonormalization. Q and R come from the complex Givens QR of B, with every
-r_kk real and non-negative. Column k is kept when r_kk is at least RANK_FLOOR
+r_kk real and non-negative. A rotation whose input is exactly zero is the
+identity. Column k is kept when r_kk is at least RANK_FLOOR
 (in units of the scaled B), and its row of Q^H is zero otherwise. The rank is
 the number of columns with r_kk at least RANK_FLOOR and at least RANK_FRAC
 times the largest r_jj. The record's low-rank flag is set when the rank is

@@ -148,8 +148,9 @@ and every other element is rotated in the same pipelines by the stored
 direction bits, with the imaginary pipeline following the real one step for
 step, so every complex rotation is still three real CORDIC rotations. Each
 input row occupies ``max(Kb + N, 24)`` cycles, which gives one basis every 384
-cycles in the large build and every 192 in the small build. A vectoring is
-taken as below the floor when both of its input parts are below it. A
+cycles in the large build and every 192 in the small build. A vectoring applies
+the identity rotation only when both of its input parts are zero, and the
+floor acts on r_kk alone. A
 processor stalls only when its shadow row is still full at a job's last row,
 together with the processors upstream of it. The token carries the rank (columns whose
 r_kk is at least the floor and at least the rank fraction of the largest r_jj)
