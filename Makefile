@@ -13,7 +13,7 @@ include tools/synth.mk
 
 all: ci
 
-ci: lint elab test
+ci: lint elab formal test
 
 lint: lint-verilator lint-slang
 
