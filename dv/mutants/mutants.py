@@ -157,9 +157,20 @@ def run(args):
         rows = [row for row in rows if row["id"] in args.only]
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda row: run_one(row, args.build), rows))
+    # a survivor passes only when its equivalence proof runs and succeeds now
+    for index, (row, verdict) in enumerate(results):
+        script = os.path.join(ROOT, "dv", "mutants", "equiv", row["id"], "run.sh")
+        if verdict == "survived" and row["id"] not in waived and os.path.exists(script):
+            try:
+                proof = subprocess.run(["bash", script], cwd=ROOT, capture_output=True, text=True,
+                                       env=dict(os.environ, BUILDS=args.build), timeout=3600)
+                if proof.returncode == 0:
+                    results[index] = (row, "proved equivalent")
+            except subprocess.TimeoutExpired:
+                pass
     passed = failed = 0
     for row, verdict in results:
-        ok = verdict == "killed" or (verdict == "survived" and row["id"] in waived)
+        ok = verdict in ("killed", "proved equivalent") or (verdict == "survived" and row["id"] in waived)
         note = f" (waived: {waived[row['id']]})" if verdict == "survived" and row["id"] in waived else ""
         print(f"{'PASS' if ok else 'FAIL'} mutant-{row['id']} {row['file']}:{row['line']} {verdict}{note}")
         passed += ok

@@ -5,7 +5,7 @@ set -euo pipefail
 
 build=${1:-large}
 root=$(cd "$(dirname "$0")/../../.." && pwd)
-out=$root/build/jobs/unit-$build
+out=${BUILD_DIR:-$root/build/jobs/unit-$build}
 seeds=${SEEDS:-"1 2 3"}
 
 case $build in

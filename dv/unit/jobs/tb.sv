@@ -590,6 +590,28 @@ module tb;
     for (int r = 0; r < NumRings; r++) if (rst_n && done_event[r]) done_events[r]++;
   end
 
+  // engine clears and record retry faults
+  int unsigned clear_pulses = 0;
+  int unsigned retry_pulses = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && clear) clear_pulses++;
+    if (rst_n && jobs_fault.rec_retry) retry_pulses++;
+  end
+
+  task automatic check_pulses(string step, int unsigned clears, int unsigned retries);
+    if (clear_pulses != clears)
+      fail($sformatf("%s: %0d engine clears, expected %0d", step, clear_pulses, clears));
+    if (retry_pulses != retries)
+      fail($sformatf("%s: %0d record retry faults, expected %0d", step, retry_pulses, retries));
+  endtask
+
+  function automatic logic [31:0] bank_status();
+    logic [31:0] value = '0;
+    for (int b = 0; b < Cfg.NumBanks; b++) value[2*b+:2] = bank_state[b];
+    return value;
+  endfunction
+
   task automatic wait_cpl(int unsigned ring, logic [15:0] index);
     logic [31:0] value;
     do begin
@@ -679,6 +701,23 @@ module tb;
     rd_check(12'h9FC, {20'hCA100, 12'h9FC});
     stream_sts[5] = '{ref_cnt: 16'hBEEF, skip: 8'h07, ref_valid: 1'b1};
     rd_check(RegStreamBase + 12'h50 + OffStreamStatus, 32'h0107_BEEF);
+
+    // every read-only register refuses a write and keeps its value
+    rd_check(RegBankStatus, bank_status());
+    wr(RegBuild, 32'h0, 1'b1);
+    wr(RegBuild2, 32'h0, 1'b1);
+    wr(RegStatus, 32'h0, 1'b1);
+    wr(RegBankStatus, 32'hFFFF_FFFF, 1'b1);
+    wr(RegStreamBase + 12'h50 + OffStreamStatus, 32'h0, 1'b1);
+    for (int r = 0; r < NumRings; r++) begin
+      wr(ring_reg(r, OffCplProd), 32'h5, 1'b1);
+      wr(ring_reg(r, OffRingStatus), 32'h3, 1'b1);
+      rd_check(ring_reg(r, OffCplProd), 32'h0);
+      rd_check(ring_reg(r, OffRingStatus), 32'h4);
+    end
+    rd_check(RegStatus, 32'h9);
+    rd_check(RegBankStatus, bank_status());
+    check_pulses("registers", 0, 0);
     $display("registers done");
 
     // ring 0: eight entries, mixed faults, ten descriptors so the completion ring fills
@@ -781,6 +820,7 @@ module tb;
     rd_check(ring_reg(1, OffRingStatus), 32'h1, 32'h3);
     wait_cpl(1, 16'd10);
     rd_check(ring_reg(1, OffRecCounter), 32'd10);
+    check_pulses("stop and recovery", 0, 1);
     $display("stop and recovery done");
 
     // codebook load
@@ -819,6 +859,7 @@ module tb;
     rd_check(ring_reg(1, OffRingStatus), 32'h4);
     rd_check(ring_reg(0, OffRecCounter), 32'd110);
     rd_check(ring_reg(0, OffRingSize), 32'h3);
+    check_pulses("engine reset", 1, 1);
     $display("engine reset done");
 
     // priority, round-robin and alive poisoning
@@ -894,6 +935,7 @@ module tb;
     $display("limits done");
 
     repeat (20) @(posedge clk);
+    check_pulses("end", 1, 1);
     if (errors == 0) $display("PASS jobs");
     else $display("FAIL jobs with %0d errors", errors);
     $finish;

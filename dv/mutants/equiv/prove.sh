@@ -1,0 +1,38 @@
+#!/usr/bin/env bash
+# usage: prove.sh ID [large|small]
+set -euo pipefail
+
+id=$1
+build=${2:-small}
+case $build in
+  large) cfg=HdCfgLarge ;;
+  small) cfg=HdCfgSmall ;;
+  *) echo "usage: $0 ID large|small" >&2; exit 2 ;;
+esac
+
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+out=${BUILD_DIR:-$root/build/mutants_triage/equiv}/$id-$build
+rm -rf "$out"
+mkdir -p "$out/gate"
+
+# mutated copy of the sources
+cp -r "$root/rtl" "$root/syn" "$out/gate/"
+ln -s "$root" "$out/gold"
+python3 - "$root/dv/mutants/mutants.tsv" "$id" "$out/gate" <<'PY'
+import csv, sys
+table, ident, gate = sys.argv[1:]
+row = next(r for r in csv.DictReader(open(table), delimiter="\t") if r["id"] == ident)
+path = f"{gate}/{row['file']}"
+lines = open(path).read().split("\n")
+index = int(row["line"]) - 1
+if lines[index].strip() != row["old"]:
+    sys.exit(f"{ident}: line {row['line']} of {row['file']} has changed")
+lines[index] = lines[index].replace(row["old"], row["new"], 1)
+open(path, "w").write("\n".join(lines))
+PY
+
+sed "s/HdCfgSmall/$cfg/g" "$root/dv/mutants/equiv/$id/$id.eqy" > "$out/$id.eqy"
+cd "$out"
+eqy -f -j "$(nproc)" "$id.eqy" > eqy.log 2>&1 || { tail -20 eqy.log; echo "FAIL $id $build"; exit 1; }
+grep -q "Successfully proved designs equivalent" eqy.log || { tail -20 eqy.log; echo "FAIL $id $build"; exit 1; }
+echo "PASS $id $build"
