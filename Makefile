@@ -13,7 +13,7 @@ include tools/synth.mk
 
 all: ci
 
-ci: lint elab formal test
+ci: lint elab formal mutants test
 
 lint: lint-verilator lint-slang
 
