@@ -2,8 +2,9 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had only the
-requirements and the plan, and a second time later from the plan and the
-requirements alone. Each finding below was worked as a concrete case. The
+requirements and the plan, and a second time from the plan and the
+requirements alone. Every case of the second review held for the plan and was
+fixed in the specification and the design before its test was run. Each finding below was worked as a concrete case. The
 last column names the test or run that covers it, and says so plainly where
 none exists yet.
 
@@ -26,7 +27,7 @@ First review
      - high
      - Wavefront array with first-row and last-row flags, zeroed operands on a
        first row and shadow rows that drain into the Q buffer.
-     - ``unit-qr`` back-to-back bases at the minimum interval, throughput runs
+     - ``unit-qr`` back-to-back bases at the minimum interval (384 cycles large, 192 small), ``throughput``
    * - DR2
      - N = 16, S = 4, L = 64 passed every listed limit but needs 1,216 samples
        of a 1,024-sample slot, so its fetch could never reserve landing space
@@ -51,7 +52,7 @@ First review
      - ``rst_ni`` must reset the AXI fabric path too. The engine reset drains
        open bursts and outstanding responses first. Stray beats are dropped
        and reported.
-     - ``reset`` (each reset in mid-traffic), ``unit-axi`` stray beats
+     - ``reset`` (each reset in mid-traffic), ``e2e`` and ``unit-axi`` stray beats
    * - DR5
      - Resuming after the last valid record lost record k when k got SLVERR,
        k + 1 landed, and a reset came before the retry of k.
@@ -67,7 +68,7 @@ First review
      - high
      - Absolute floor on r_kk, identity rotation for an exactly zero
        vectoring input, no angles at rank zero.
-     - ``unit-qr`` rank-deficient bases, ``lowrank`` at the top level
+     - ``unit-qr`` rank-deficient bases, ``rank`` at the top level
    * - DR7
      - A self-test that fired while its bank was being reloaded raised a
        signature mismatch, which could stop every ring.
@@ -80,14 +81,14 @@ First review
        returned +0.5.
      - medium
      - Plateaus take their offset from the width and bypass the divider.
-     - ``unit-peak`` plateaus of width 2, 3 and 4, at the edges too
+     - ``unit-peak`` plateaus of width 2, 3 and 4, at the edges too, ``fullscale`` (a plateau across the codebook)
    * - DR9
      - Only an admission credit of 4 meets both the throughput and the latency
        target, and the latency margin must also absorb write back-pressure.
      - medium
      - Credit reset value 4 with its derivation in the specification, a
        programmable fetch delay, a record FIFO of at least two records.
-     - ``perf`` throughput and latency runs with write back-pressure
+     - ``throughput`` (rate and worst latency with write back-pressure)
    * - DR10
      - A full-scale single source at N = 16 made r_00 four times full scale
        and overflowed the 20-bit CORDIC word.
@@ -102,7 +103,7 @@ First review
      - Throughput measured record to record in steady state with the self-test
        off, next bank and Q half selected one job ahead, an assertion that the
        engine never idles while work is ready.
-     - ``perf`` throughput runs and the match-engine idle assertion
+     - ``throughput`` and the match-engine idle assertion
    * - DR12
      - Samples of -32768 give products of 2^31, and 256 of them overflow the
        40-bit accumulator.
@@ -145,7 +146,7 @@ Second review
      - medium
      - Watchdogs are held cleared in the safe state, and the own counter keeps
        counting there.
-     - ``alive`` (own counter long after a safe-state reaction)
+     - ``safe`` (jobs held in the safe state with a 2,000-cycle watchdog bound: no watchdog, own counter at its period for 10,000 cycles)
    * - R4
      - A candidate that could not be admitted (a self-test waiting for an
        INVALID bank, a ring whose completion ring was full) blocked every
@@ -160,4 +161,4 @@ Second review
      - medium
      - Only the absolute floor zeroes a row. The relative fraction sets only
        the low-rank flag and the reported rank.
-     - ``unit-qr`` (row kept for a small relative r_kk)
+     - ``unit-qr`` case ``weak_column`` (row kept for a small relative r_kk)
