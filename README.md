@@ -63,16 +63,19 @@ Software includes `sw/hd_doa_regs.h`.
 ## Building and testing
 
 ```
-make lint     # Verilator -Wall and slang on both builds
-make test     # unit and top-level tests, closing with "N passed, N failed"
-make elab     # design check of both builds: no latch, loop, undriven or multiply driven net
-make model    # Rumur models of the read path and the checker pipeline (not in CI)
-make synth    # synthesis of both builds at 450 MHz (not in CI)
+make lint       # Verilator -Wall and slang on both builds
+make elab       # design check of both builds: no latch, loop, undriven or multiply driven net
+make formal     # SymbiYosys proofs of slot, bank, CRC and record-order rules (small build)
+make mutants    # the planted-fault table, each fault applied to a copy and run against its test
+make test       # unit and top-level tests, closing with "N passed, N failed"
+make coverage   # line and branch coverage of the RTL over the small build's tests (not in CI)
+make model      # Rumur models of the read path and the checker pipeline (not in CI)
+make synth      # synthesis of both builds at 450 MHz (not in CI)
 ```
 
-CI runs `bash .ci/run`, which installs NumPy and SciPy when missing and runs
-`make ci` (lint, test and elab). The tools used for each step and their
-versions are listed in `tools/README.rst`.
+CI runs `bash .ci/run`, which installs NumPy and SciPy when they are missing
+and runs `make ci` (lint, elab, formal, mutants and test). The tools used for
+each step and their versions are listed in `tools/README.rst`.
 
 ## Measured results
 
