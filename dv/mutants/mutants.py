@@ -110,19 +110,31 @@ def test_command(test, build):
     return ["bash", "dv/run.sh", test, build]
 
 
-def run_one(row, build):
-    work = os.path.join(ROOT, "build", "mutants", row["id"])
-    shutil.rmtree(work, ignore_errors=True)
-    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
-    path = os.path.join(work, row["file"])
+def apply_row(row, tree):
+    """Writes the row's new text over its line in the copy at tree, false when the line is gone."""
+    path = os.path.join(tree, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row, "line gone"
+        return False
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
+    return True
+
+
+def read_table():
+    with open(TABLE) as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def run_one(row, build):
+    work = os.path.join(ROOT, "build", "mutants", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
+    if not apply_row(row, work):
+        return row, "line gone"
     log = os.path.join(work, "mutant.log")
     with open(log, "w") as handle:
         try:
@@ -143,8 +155,7 @@ def run_one(row, build):
 
 
 def run(args):
-    with open(TABLE) as handle:
-        rows = list(csv.DictReader(handle, delimiter="\t"))
+    rows = read_table()
     waived = {}
     waiver_file = os.path.join(ROOT, "dv", "mutants", "waived.tsv")
     if os.path.exists(waiver_file):
@@ -191,9 +202,17 @@ def main():
     run_parser.add_argument("--build", default="small")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     run_parser.add_argument("only", nargs="*")
+    apply_parser = sub.add_parser("apply")
+    apply_parser.add_argument("id")
+    apply_parser.add_argument("tree")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
+        return 0
+    if args.command == "apply":
+        row = next(row for row in read_table() if row["id"] == args.id)
+        if not apply_row(row, args.tree):
+            sys.exit(f"{args.id}: line {row['line']} of {row['file']} has changed")
         return 0
     return run(args)
 

@@ -18,18 +18,7 @@ mkdir -p "$out/gate"
 # mutated copy of the sources
 cp -r "$root/rtl" "$root/syn" "$out/gate/"
 ln -s "$root" "$out/gold"
-python3 - "$root/dv/mutants/mutants.tsv" "$id" "$out/gate" <<'PY'
-import csv, sys
-table, ident, gate = sys.argv[1:]
-row = next(r for r in csv.DictReader(open(table), delimiter="\t") if r["id"] == ident)
-path = f"{gate}/{row['file']}"
-lines = open(path).read().split("\n")
-index = int(row["line"]) - 1
-if lines[index].strip() != row["old"]:
-    sys.exit(f"{ident}: line {row['line']} of {row['file']} has changed")
-lines[index] = lines[index].replace(row["old"], row["new"], 1)
-open(path, "w").write("\n".join(lines))
-PY
+python3 "$root/dv/mutants/mutants.py" apply "$id" "$out/gate"
 
 sed "s/HdCfgSmall/$cfg/g" "$root/dv/mutants/equiv/$id/$id.eqy" > "$out/$id.eqy"
 cd "$out"
