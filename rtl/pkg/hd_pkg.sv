@@ -302,10 +302,11 @@ package hd_pkg;
     FsWatchdog    = 16,
     FsCfgReject   = 17,
     FsStMismatch  = 18,
-    FsStSkip      = 19
+    FsStSkip      = 19,
+    FsProgError   = 20
   } hd_fault_src_e;
 
-  localparam int unsigned NumFaultSrc = 20;
+  localparam int unsigned NumFaultSrc = 21;
 
   typedef struct packed {
     logic crc;
@@ -327,10 +328,13 @@ package hd_pkg;
     logic cfg_reject;
   } hd_jobs_fault_t;
 
+  // ecc_bank and ecc_addr locate the word of an ecc_corr or ecc_uncorr pulse
   typedef struct packed {
     logic load_fail;
     logic ecc_corr;
     logic ecc_uncorr;
+    logic [1:0] ecc_bank;
+    logic [8:0] ecc_addr;
   } hd_cb_fault_t;
 
   typedef struct packed {

@@ -12,10 +12,27 @@ package hd_reg_pkg;
   localparam logic [11:0] RegWatchdog    = 12'h024;
   localparam logic [11:0] RegRetry       = 12'h028;
   localparam logic [11:0] RegSkipLimit   = 12'h02C;
+  localparam logic [11:0] RegProgError   = 12'h030;
   localparam logic [11:0] RegBankStatus  = 12'h040;
   localparam logic [11:0] RegCbAddrLo    = 12'h044;
   localparam logic [11:0] RegCbAddrHi    = 12'h048;
   localparam logic [11:0] RegCbCmd       = 12'h04C;
+
+  // self-test job and timer
+  localparam logic [11:0] RegStCtrl      = 12'h060;
+  localparam logic [11:0] RegStInterval  = 12'h064;
+  localparam logic [11:0] RegStAddrLo    = 12'h068;
+  localparam logic [11:0] RegStAddrHi    = 12'h06C;
+  localparam logic [11:0] RegStShape     = 12'h070;
+  localparam logic [11:0] RegStShape2    = 12'h074;
+  localparam logic [11:0] RegStCodebook  = 12'h078;
+  localparam logic [11:0] RegStExpSig    = 12'h07C;
+  localparam logic [11:0] RegStLastSig   = 12'h080;
+  localparam logic [11:0] RegStStatus    = 12'h084;
+  localparam logic [11:0] RegStPass      = 12'h088;
+  localparam logic [11:0] RegStMismatch  = 12'h08C;
+  localparam logic [11:0] RegStSkip      = 12'h090;
+  localparam logic [11:0] RegStOverrun   = 12'h094;
 
   localparam logic [31:0] IdValue = 32'h4844_0100;
 
@@ -56,6 +73,9 @@ package hd_reg_pkg;
   localparam logic [11:0] RegPoisonRings = 12'h41C;
   localparam logic [11:0] RegOwnAlive    = 12'h420;
   localparam logic [11:0] RegSafeStatus  = 12'h424;
+  localparam logic [11:0] RegEccCorr     = 12'h428;
+  localparam logic [11:0] RegEccUncorr   = 12'h42C;
+  localparam logic [11:0] RegEccLast     = 12'h430;
   localparam logic [11:0] RegAliveBase   = 12'h440;
   localparam logic [11:0] RegAliveStride = 12'h010;
   localparam logic [11:0] OffAliveCtrl    = 12'h0;

@@ -183,7 +183,7 @@ module hd_safety
         RegFaultStatus: read_data[NumFaultSrc-1:0] = fault_status_q;
         RegFaultEnable: read_data[NumFaultSrc-1:0] = fault_enable_q;
         RegFaultClass0: read_data = fault_class_q[15:0];
-        RegFaultClass1: read_data[7:0] = fault_class_q[NumFaultSrc-1:16];
+        RegFaultClass1: read_data[2*(NumFaultSrc-16)-1:0] = fault_class_q[NumFaultSrc-1:16];
         RegFaultFirst: begin
           read_data[SrcIdxW-1:0] = first_source_q;
           read_data[FirstStreamLsb+:StreamW] = first_stream_q;
@@ -314,7 +314,7 @@ module hd_safety
         unique case (reg_req_i.addr)
           RegFaultEnable: fault_enable_q <= reg_req_i.wdata[NumFaultSrc-1:0];
           RegFaultClass0: fault_class_q[15:0] <= reg_req_i.wdata;
-          RegFaultClass1: fault_class_q[NumFaultSrc-1:16] <= reg_req_i.wdata[7:0];
+          RegFaultClass1: fault_class_q[NumFaultSrc-1:16] <= reg_req_i.wdata[2*(NumFaultSrc-16)-1:0];
           RegIrqEnable: begin
             irq_done_enable_q  <= reg_req_i.wdata[NumRings-1:0];
             irq_error_enable_q <= reg_req_i.wdata[IrqErrorBit];
