@@ -110,13 +110,25 @@ def test_command(test, build):
     return ["bash", "dv/run.sh", test, build]
 
 
+def find_line(row, lines):
+    """Index of the row's line: the drawn line number, or the one line that still holds its old
+    text after edits above it moved it. None when the text is gone or no longer unique."""
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
 def apply_row(row, tree):
     """Writes the row's new text over its line in the copy at tree, false when the line is gone."""
     path = os.path.join(tree, row["file"])
+    if not os.path.exists(path):
+        return False
     with open(path) as handle:
         lines = handle.read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    index = find_line(row, lines)
+    if index is None:
         return False
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     with open(path, "w") as handle:
