@@ -60,9 +60,10 @@ module hd_ram_1r1w #(
     localparam int unsigned Rows = (Words + MacroWords - 1) / MacroWords;
     localparam int unsigned Cols = (Width + MacroW - 1) / MacroW;
     localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int unsigned RowSlots = 1 << RowW;
 
     logic [Cols*MacroW-1:0] wdata_pad;
-    logic [Rows-1:0][Cols*MacroW-1:0] rdata_pad;
+    logic [RowSlots-1:0][Cols*MacroW-1:0] rdata_pad;
     logic [MacroAddrW-1:0] macro_waddr;
     logic [MacroAddrW-1:0] macro_raddr;
     logic [RowW-1:0] wr_row;
@@ -87,6 +88,11 @@ module hd_ram_1r1w #(
       if (re_i) begin
         rd_row_q <= rd_row;
       end
+    end
+
+    // the read select spans a power of two, and rows without macros read zero
+    for (genvar r = Rows; r < RowSlots; r++) begin : g_row_none
+      assign rdata_pad[r] = '0;
     end
 
     for (genvar r = 0; r < Rows; r++) begin : g_row

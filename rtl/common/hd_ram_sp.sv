@@ -84,17 +84,19 @@ module hd_ram_sp #(
     localparam int unsigned MacroWords = 256;
     localparam int unsigned Rows = (Words + MacroWords - 1) / MacroWords;
     localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int unsigned RowSlots = 1 << RowW;
     localparam int unsigned Num256 = Width / 256;
     localparam int unsigned Num128 = (Width % 256) / 128;
-    localparam int unsigned Num64 = (Width % 128) / 64;
-    localparam int unsigned Num32 = ((Width % 64) + 31) / 32;
+    localparam int unsigned Rest = Width % 128;
+    localparam int unsigned Num64 = (Rest + 31) / 64;
+    localparam int unsigned Num32 = (Rest > Num64 * 64) ? 1 : 0;
     localparam int unsigned Base128 = Num256 * 256;
     localparam int unsigned Base64 = Base128 + Num128 * 128;
     localparam int unsigned Base32 = Base64 + Num64 * 64;
     localparam int unsigned PadW = Base32 + Num32 * 32;
 
     logic [PadW-1:0] wdata_pad;
-    logic [Rows-1:0][PadW-1:0] rdata_pad;
+    logic [RowSlots-1:0][PadW-1:0] rdata_pad;
     logic [MacroAddrW-1:0] macro_addr;
     logic [RowW-1:0] row;
     logic [RowW-1:0] rd_row_q;
@@ -114,6 +116,11 @@ module hd_ram_sp #(
       if (en_i && !we_i) begin
         rd_row_q <= row;
       end
+    end
+
+    // the read select spans a power of two, and rows without macros read zero
+    for (genvar r = Rows; r < RowSlots; r++) begin : g_row_none
+      assign rdata_pad[r] = '0;
     end
 
     for (genvar r = 0; r < Rows; r++) begin : g_row
