@@ -5,6 +5,8 @@ rtl/common/hd_rst_sync.sv
 rtl/common/hd_fifo.sv
 rtl/common/hd_ram_sp.sv
 rtl/common/hd_ram_1r1w.sv
+rtl/common/hd_secded_enc.sv
+rtl/common/hd_secded_dec.sv
 rtl/common/hd_divider.sv
 rtl/common/hd_crc32.sv
 rtl/jobs/hd_jobs_regs.sv
