@@ -12,7 +12,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL hd_pkg.sv hd_reg_pkg.sv hd_fv_ram_sp.sv hd_cb.sv hd_fv_cb_check.sv hd_fv_cb.sv --top hd_fv_cb
+read_slang -D FORMAL hd_pkg.sv hd_reg_pkg.sv hd_fv_ram_sp.sv hd_secded_enc.sv hd_secded_dec.sv hd_cb.sv hd_fv_cb_check.sv hd_fv_cb.sv --top hd_fv_cb
 setundef -undriven -anyseq
 prep -top hd_fv_cb
 
@@ -20,6 +20,8 @@ prep -top hd_fv_cb
 ../rtl/pkg/hd_pkg.sv
 ../rtl/pkg/hd_reg_pkg.sv
 hd_fv_ram_sp.sv
+../rtl/common/hd_secded_enc.sv
+../rtl/common/hd_secded_dec.sv
 ../rtl/cb/hd_cb.sv
 hd_fv_cb_check.sv
 hd_fv_cb.sv

@@ -37,8 +37,12 @@ module hd_cb
     output hd_cb_fault_t fault_o
 );
 
-  localparam int unsigned CheckW = 32;
+  localparam int unsigned LaneW = 32;
+  localparam int unsigned LaneCheckW = 7;
+  localparam int unsigned Lanes = Cfg.AxiDataW / LaneW;
+  localparam int unsigned CheckW = Lanes * LaneCheckW;
   localparam int unsigned RamW = Cfg.AxiDataW + CheckW;
+  localparam int unsigned LocStages = CbReadLatency;
   localparam int unsigned UseW = 8;
   localparam int unsigned BankIdxW = (Cfg.NumBanks > 1) ? $clog2(Cfg.NumBanks) : 1;
 
@@ -54,6 +58,12 @@ module hd_cb
   logic verdict_hit;
   logic [BankIdxW-1:0] verdict_bank;
   logic load_fail;
+  logic word_valid;
+  logic word_corr;
+  logic word_uncorr;
+  logic [BankIdxW-1:0] word_bank;
+  logic [BankAddrW-1:0] word_addr;
+  logic ecc_kill;
 
   // decode
   assign req_in_range = (32'(load_req_bank_i) < Cfg.NumBanks);
@@ -72,6 +82,11 @@ module hd_cb
 
   assign load_fail = verdict_hit && (verdict_i.kind != E2eOk);
 
+  // A word that cannot be corrected takes its bank out of selection until the
+  // next load. Only a VALID bank is touched, because a LOADING bank gets its
+  // state from the verdict of its own load.
+  assign ecc_kill = word_uncorr && (state_q[word_bank] == BankValid);
+
   // the load is granted one cycle after it was queued at the earliest, so an
   // admission that still saw the bank VALID is already in the count
   assign load_req_ready_o = load_req_valid_i && req_in_range && queued_q[req_bank] &&
@@ -86,10 +101,13 @@ module hd_cb
       queued_q <= '0;
     end else if (clear_i) begin
       for (int b = 0; b < Cfg.NumBanks; b++) begin
-        if (state_q[b] == BankLoading) state_q[b] <= BankInvalid;
+        if ((state_q[b] == BankLoading) || (ecc_kill && (32'(word_bank) == b))) begin
+          state_q[b] <= BankInvalid;
+        end
       end
       queued_q <= '0;
     end else begin
+      if (ecc_kill) state_q[word_bank] <= BankInvalid;
       if (load_req_valid_i && req_in_range && !queued_q[req_bank] &&
           (state_q[req_bank] != BankLoading)) begin
         queued_q[req_bank] <= 1'b1;
@@ -127,12 +145,15 @@ module hd_cb
 
   // bank memories
   logic [Cfg.NumBanks-1:0][RamW-1:0] ram_rdata;
-  logic [RamW-1:0] write_word;
-  logic [BankIdxW-1:0] rd_bank_q;
-  logic [Cfg.AxiDataW-1:0] rd_data_q;
+  logic [CheckW-1:0] write_check;
 
-  // the check bits are written as zero until the SECDED encoder is added
-  assign write_word = {{CheckW{1'b0}}, land_data_i};
+  // one code word per sample, check bits above the data
+  for (genvar e = 0; e < Lanes; e++) begin : g_enc
+    hd_secded_enc u_enc (
+        .data_i (land_data_i[e*LaneW+:LaneW]),
+        .check_o(write_check[e*LaneCheckW+:LaneCheckW])
+    );
+  end
 
   for (genvar b = 0; b < Cfg.NumBanks; b++) begin : g_bank
     logic write_en;
@@ -151,35 +172,73 @@ module hd_cb
         .en_i   (write_en || read_en),
         .we_i   (write_en),
         .addr_i (addr),
-        .wdata_i(write_word),
+        .wdata_i({write_check, land_data_i}),
         .rdata_o(ram_rdata[b])
     );
   end
 
-  // read output register
+  // read location, carried along the decoders
+  logic [LocStages-1:0] rd_valid_q;
+  logic [LocStages-1:0][BankIdxW-1:0] rd_bank_q;
+  logic [LocStages-1:0][BankAddrW-1:0] rd_addr_q;
+  logic [RamW-1:0] raw_word;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_bank_q <= '0;
-    end else if (rd_en_i) begin
-      rd_bank_q <= BankIdxW'(rd_bank_i);
+      rd_valid_q <= '0;
+    end else if (clear_i) begin
+      rd_valid_q <= '0;
+    end else begin
+      rd_valid_q <= {rd_valid_q[LocStages-2:0], rd_en_i};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    rd_data_q <= ram_rdata[rd_bank_q][Cfg.AxiDataW-1:0];
+    rd_bank_q <= {rd_bank_q[LocStages-2:0], BankIdxW'(rd_bank_i)};
+    rd_addr_q <= {rd_addr_q[LocStages-2:0], rd_addr_i};
   end
 
-  assign rd_data_o   = rd_data_q;
-  assign rd_uncorr_o = 1'b0;
+  assign raw_word = ram_rdata[rd_bank_q[0]];
 
-  // faults
+  // decoders
+  logic [Lanes-1:0] lane_valid;
+  logic [Lanes-1:0] lane_corr;
+  logic [Lanes-1:0] lane_uncorr;
+
+  for (genvar e = 0; e < Lanes; e++) begin : g_dec
+    hd_secded_dec u_dec (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .clear_i (clear_i),
+        .valid_i (rd_valid_q[0]),
+        .data_i  (raw_word[e*LaneW+:LaneW]),
+        .check_i (raw_word[Cfg.AxiDataW+e*LaneCheckW+:LaneCheckW]),
+        .valid_o (lane_valid[e]),
+        .data_o  (rd_data_o[e*LaneW+:LaneW]),
+        .corr_o  (lane_corr[e]),
+        .uncorr_o(lane_uncorr[e])
+    );
+  end
+
+  assign word_valid  = rd_valid_q[LocStages-1];
+  assign word_bank   = rd_bank_q[LocStages-1];
+  assign word_addr   = rd_addr_q[LocStages-1];
+  assign word_uncorr = |lane_uncorr;
+  assign word_corr   = (|lane_corr) && !word_uncorr;
+  assign rd_uncorr_o = word_uncorr;
+
+  // faults, one pulse per word read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_o <= '0;
     end else begin
       fault_o.load_fail  <= load_fail && !clear_i;
-      fault_o.ecc_corr   <= 1'b0;
-      fault_o.ecc_uncorr <= 1'b0;
+      fault_o.ecc_corr   <= word_corr;
+      fault_o.ecc_uncorr <= word_uncorr;
+      if (word_corr || word_uncorr) begin
+        fault_o.ecc_bank <= 2'(word_bank);
+        fault_o.ecc_addr <= 9'(word_addr);
+      end
     end
   end
 
@@ -203,7 +262,33 @@ module hd_cb
     a_loading_not_queued :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q[b] == BankLoading |-> !queued_q[b]);
+
+    a_valid_only_from_loading :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q[b] != BankValid) ##1 (state_q[b] == BankValid) |-> $past(
+        state_q[b] == BankLoading
+    ));
+
+    a_loading_only_when_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q[b] != BankLoading) ##1 (state_q[b] == BankLoading) |-> $past(
+        queued_q[b] && (use_q[b] == '0)
+    ));
+
+    a_uncorr_invalidates :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      word_uncorr && (32'(word_bank) == b) && (state_q[b] == BankValid)
+      |=> state_q[b] == BankInvalid);
   end
+
+  a_lanes_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_valid == {Lanes{word_valid}});
+
+  a_uncorr_only_on_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) word_uncorr || word_corr |-> word_valid);
+
+  a_ecc_pulses_exclusive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(fault_o.ecc_corr && fault_o.ecc_uncorr));
 
   a_read_not_loading :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)

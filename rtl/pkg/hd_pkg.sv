@@ -69,7 +69,7 @@ package hd_pkg;
   localparam int unsigned QrW = 20;
   localparam int unsigned ScoreW = 32;
   localparam int unsigned CodeIdxW = 10;
-  localparam int unsigned CbReadLatency = 2;
+  localparam int unsigned CbReadLatency = 3;
   localparam int unsigned CreditResetValue = 4;
 
   // stream numbers, also the AXI read ID of each stream

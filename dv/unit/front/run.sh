@@ -15,7 +15,7 @@ seeds=${SEEDS:-"1 2"}
 mkdir -p "$out"
 cd "$root"
 
-common="rtl/pkg/hd_pkg.sv rtl/pkg/hd_reg_pkg.sv rtl/common/hd_fifo.sv rtl/common/hd_ram_sp.sv rtl/common/hd_ram_1r1w.sv"
+common="rtl/pkg/hd_pkg.sv rtl/pkg/hd_reg_pkg.sv rtl/common/hd_fifo.sv rtl/common/hd_ram_sp.sv rtl/common/hd_ram_1r1w.sv rtl/common/hd_secded_enc.sv rtl/common/hd_secded_dec.sv"
 status=0
 for unit in cond cov cb; do
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
