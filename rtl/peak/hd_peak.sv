@@ -33,7 +33,7 @@ module hd_peak
   localparam int unsigned RamAddrW = $clog2(RamWords);
   localparam int unsigned FracW = 16;
   localparam int unsigned DivW = ScoreW + 2;
-  localparam int unsigned QuotW = 15;
+  localparam int unsigned QuotW = 16;
   localparam int unsigned ResultDepth = 2;
   localparam logic signed [15:0] HalfStep = 16'sd16384;
 
@@ -507,9 +507,11 @@ module hd_peak
     for (int j = 0; j < NumPeaks; j++) interp_mask[j] = list[j].interp;
   endfunction
 
+  // the quotient carries one bit below the offset LSB, which rounds the magnitude to nearest
   function automatic logic signed [15:0] clamp_offset(logic [QuotW-1:0] quot, logic negative);
     logic [15:0] magnitude;
-    magnitude = ({1'b0, quot} > HalfStep) ? HalfStep : {1'b0, quot};
+    magnitude = 16'(({1'b0, quot} + 17'd1) >> 1);
+    if (magnitude > HalfStep) magnitude = HalfStep;
     return negative ? -$signed(magnitude) : $signed(magnitude);
   endfunction
 

@@ -2,6 +2,8 @@
 """Reference model of the peak search and the case generator for its unit testbench."""
 
 import argparse
+from fractions import Fraction
+
 import numpy as np
 
 BUILDS = {
@@ -16,8 +18,20 @@ FAULT_SNAP_CRC = 0x21
 FAULT_ECC_UNCORR = 0x42
 
 
+def interpolate(a, b, c):
+    """Offset of the parabola's vertex through three integer scores, as an exact fraction."""
+    offset = Fraction(a - c, 2 * (a - 2 * b + c))
+    return min(max(offset, Fraction(-1, 2)), Fraction(1, 2))
+
+
+def to_q15(offset):
+    """Nearest Q0.15 value, a tie rounded away from zero."""
+    magnitude = int((abs(offset) * 32768 + Fraction(1, 2)) // 1)
+    return -magnitude if offset < 0 else magnitude
+
+
 def find_peaks(scores, thr_frac, num_angles, fault, rank, build_angles):
-    """Peaks of one job: (index, score, edge, offset, exact) ordered as reported."""
+    """Peaks of one job: (index, score, edge, offset, interpolated) ordered as reported."""
     if fault != FAULT_NONE or rank == 0:
         return []
     limit = min(num_angles, build_angles)
@@ -36,17 +50,14 @@ def find_peaks(scores, thr_frac, num_angles, fault, rank, build_angles):
             centre = (start + end) // 2
             edge = centre == 0 or centre == length - 1
             if edge:
-                offset, exact = 0.0, True
+                offset = Fraction(0)
             elif start == end:
-                a, b, c = (float(x) for x in scores[centre - 1:centre + 2])
-                offset = (a - c) / (2.0 * (a - 2.0 * b + c))
-                offset = min(max(offset, -0.5), 0.5)
-                exact = False
+                offset = interpolate(*scores[centre - 1:centre + 2])
             elif (end - start) % 2 == 1:
-                offset, exact = 0.5, True
+                offset = Fraction(1, 2)
             else:
-                offset, exact = 0.0, True
-            found.append((centre, value, edge, offset, exact))
+                offset = Fraction(0)
+            found.append((centre, value, edge, offset, start == end and not edge))
         start = end + 1
     # stable sort keeps the lower index first among equal scores
     found.sort(key=lambda peak: -peak[1])
@@ -79,10 +90,11 @@ class CaseWriter:
                           f"{paced} {len(stream)}\n")
                 out.write(" ".join(str(s) for s in stream) + "\n")
                 out.write(f"{len(peaks)}\n")
-                for index, score, edge, offset, exact in peaks:
-                    q15 = int(round(offset * 32768))
-                    tolerance = 0 if exact else int(0.05 * 32768)
-                    out.write(f"{index} {score} {int(edge)} {q15} {tolerance}\n")
+                # the last field is the unrounded offset in units of 2^-31 step
+                for index, score, edge, offset, interpolated in peaks:
+                    fine = int((offset * 2**31 + Fraction(1, 2)) // 1)
+                    out.write(f"{index} {score} {int(edge)} {to_q15(offset)} {fine} "
+                              f"{int(interpolated)}\n")
 
 
 def lobe_curve(rng, length, sources, floor):

@@ -12,7 +12,8 @@ module tb_peak;
     longint unsigned score;
     bit edge_flag;
     int offset;
-    int tolerance;
+    longint fine;
+    bit interpolated;
   endclass
 
   class job_case;
@@ -85,7 +86,7 @@ module tb_peak;
   int unsigned errors = 0;
   int unsigned checked = 0;
   int unsigned interpolated = 0;
-  int max_offset_error = 0;
+  longint max_offset_error = 0;
   int unsigned stall_mode = 0;
   bit paced_now = 1'b0;
   longint unsigned last_score_cycle[int unsigned];
@@ -96,7 +97,7 @@ module tb_peak;
 
   // divider cell on its own, including quotients of one or more and a zero divisor
   localparam int unsigned DivW = ScoreW + 2;
-  localparam int unsigned QuotW = 15;
+  localparam int unsigned QuotW = 16;
 
   logic div_in_valid;
   logic div_in_ready;
@@ -201,15 +202,18 @@ module tb_peak;
       code = $fscanf(fd, "%d", peak_count);
       for (int p = 0; p < peak_count; p++) begin
         peak_expect peak = new();
+        int interpolated;
         code = $fscanf(
             fd,
-            "%d %d %d %d %d",
+            "%d %d %d %d %d %d",
             peak.index,
             peak.score,
             peak.edge_flag,
             peak.offset,
-            peak.tolerance
+            peak.fine,
+            interpolated
         );
+        peak.interpolated = (interpolated != 0);
         job.peaks.push_back(peak);
       end
       if (code <= 0) $fatal(1, "case file %s ends early", path);
@@ -284,14 +288,15 @@ module tb_peak;
         end
       end else begin
         peak_expect want = job.peaks[p];
-        int error_q15 = int'(got.offset) - want.offset;
-        if (error_q15 < 0) error_q15 = -error_q15;
-        if (want.tolerance != 0) begin
+        // distance from the unrounded offset, in units of 2^-31 step
+        longint error_fine = longint'(got.offset) * 65536 - want.fine;
+        if (error_fine < 0) error_fine = -error_fine;
+        if (want.interpolated) begin
           interpolated++;
-          if (error_q15 > max_offset_error) max_offset_error = error_q15;
+          if (error_fine > max_offset_error) max_offset_error = error_fine;
         end
         if (got.index != CodeIdxW'(want.index) || got.score != ScoreW'(want.score) ||
-            got.edge_flag != want.edge_flag || error_q15 > want.tolerance) begin
+            got.edge_flag != want.edge_flag || int'(got.offset) != want.offset) begin
           $error(
               "job %0d peak %0d: index %0d score %0d edge %0d offset %0d, expected %0d %0d %0d %0d",
               job.tag, p, got.index, got.score, got.edge_flag, int'(got.offset), want.index,
@@ -387,8 +392,8 @@ module tb_peak;
       $error("stage still busy after the last result");
       errors++;
     end
-    $display("tb_peak: %0d jobs checked, %0d interpolated peaks, worst offset error %0d/32768",
-             checked, interpolated, max_offset_error);
+    $display("tb_peak: %0d jobs checked, %0d interpolated peaks, worst offset error %0.4f LSB",
+             checked, interpolated, real'(max_offset_error) / 65536.0);
     $display("tb_peak: %0d divisions checked", divisions);
     $display("tb_peak: worst latency from the last score to the result %0d cycles", worst_latency);
     if (worst_latency > LatencyBudget) begin
