@@ -2,6 +2,7 @@ module hd_match
   import hd_pkg::*;
 #(
   parameter hd_cfg_t Cfg = HdCfgLarge,
+  parameter int unsigned ReadLatency = CbReadLatency,
   localparam int unsigned WordsPerCw = Cfg.NumCh / Cfg.MatchElems,
   localparam int unsigned BankWords = Cfg.BankCodewords * WordsPerCw,
   localparam int unsigned BankAddrW = $clog2(BankWords)
@@ -61,24 +62,23 @@ module hd_match
   localparam int unsigned SumW = CplxW + LaneLevels;
   localparam int unsigned AccW = SumW + $clog2(WordsPerCw);
   localparam int unsigned AccShift = 12;
-  localparam int unsigned RoundW = 24;
-  localparam int unsigned SquareW = 2 * RoundW - 1;
-  localparam int unsigned TermW = SquareW - AccShift;
-  localparam int unsigned MagW = TermW + 1;
+  localparam int unsigned HighW = 24;
+  localparam int unsigned SquareW = 2 * HighW - 1;
   localparam int unsigned RowLevels = $clog2(Rows);
-  localparam int unsigned TotalW = MagW + RowLevels;
 
   // pipeline stages after the request
-  localparam int unsigned StData = CbReadLatency;
+  localparam int unsigned StData = ReadLatency;
   localparam int unsigned StOperand = StData + 1;
   localparam int unsigned StProduct = StOperand + 1;
   localparam int unsigned StComplex = StProduct + 1;
   localparam int unsigned StLaneSum = StComplex + LaneLevels;
   localparam int unsigned StAccum = StLaneSum + 1;
-  localparam int unsigned StRound = StAccum + 1;
-  localparam int unsigned StSquare = StRound + 1;
-  localparam int unsigned StMag = StSquare + 1;
+  localparam int unsigned StSplit = StAccum + 1;
+  localparam int unsigned StSquare = StSplit + 1;
+  localparam int unsigned StTerm = StSquare + 1;
+  localparam int unsigned StMag = StTerm + 1;
   localparam int unsigned StTotal = StMag + RowLevels;
+  localparam int unsigned StScore = StTotal + 1;
 
   // Every score in flight holds a slot of the output FIFO from its request on, because the
   // read pipeline cannot stall. The depth covers the latency at one codeword per cycle.
@@ -280,7 +280,7 @@ module hd_match
   end
 
   // beat control through the pipeline
-  beat_t [StTotal:1] ctrl_q;
+  beat_t [StScore:1] ctrl_q;
   logic ecc_q;
   logic ecc_now;
   logic data_valid;
@@ -311,7 +311,7 @@ module hd_match
       ecc_q  <= 1'b0;
     end else begin
       ctrl_q[1] <= issue_beat;
-      for (int s = 2; s <= StTotal; s++) ctrl_q[s] <= ctrl_q[s-1];
+      for (int s = 2; s <= StScore; s++) ctrl_q[s] <= ctrl_q[s-1];
       if (data_valid) begin
         ecc_q <= ecc_now;
         ctrl_q[StOperand].ecc <= ecc_now;
@@ -401,53 +401,76 @@ module hd_match
     end
   end
 
-  // Score scale. Each accumulator is rounded at bit 12 and saturated to 24 bits, each
-  // square drops its low 12 bits, and the terms of the valid rows are summed and saturated
-  // to 32 bits, so the score is close to the sum of |acc_k|^2 / 2^36. A row of norm 2^17
-  // against a codeword of 16 full-scale elements then lands just below 2^32, and a source
-  // 40 dB down still scores about 4 * 10^5.
-  logic signed [RoundW-1:0] round_re_q[Rows];
-  logic signed [RoundW-1:0] round_im_q[Rows];
+  // Score scale. Each accumulator is split into acc = high * 2^12 + low, with high saturated
+  // to 24 bits, and |acc|^2 is taken as high^2 * 2^24 + 2 * high * low * 2^12. That leaves out
+  // only low^2, below 2^-12 of a score LSB. Both terms are rounded to a quarter LSB, so the
+  // score is the sum of |acc_k|^2 / 2^36 over the valid rows to within half an LSB per row.
+  // A row of norm 2^17 against a codeword of 16 full-scale elements lands just below 2^32.
+  localparam int unsigned FracBits = 2;
+  localparam int unsigned SquareShift = AccShift - FracBits;
+  localparam int unsigned CrossShift = 2 * AccShift - 1 - FracBits;
+  localparam int unsigned CrossW = HighW + AccShift + 1;
+  localparam int unsigned TermW = SquareW - SquareShift + 1;
+  localparam int unsigned MagW = TermW + 1;
+  localparam int unsigned TotalW = MagW + RowLevels;
+  localparam logic signed [TotalW-1:0] ScoreMax = {{(TotalW - ScoreW) {1'b0}}, {ScoreW{1'b1}}};
 
-  function automatic logic signed [RoundW-1:0] round_acc(logic signed [AccW-1:0] value);
-    logic signed [AccW:0] biased;
-    logic signed [AccW-AccShift:0] shifted;
-    biased  = {value[AccW-1], value} + (AccW + 1)'(1 << (AccShift - 1));
-    shifted = (AccW - AccShift + 1)'(biased >>> AccShift);
-    if (shifted > (AccW - AccShift + 1)'((1 << (RoundW - 1)) - 1)) begin
-      return {1'b0, {(RoundW - 1) {1'b1}}};
-    end else if (shifted < -(AccW - AccShift + 1)'(1 << (RoundW - 1))) begin
-      return {1'b1, {(RoundW - 1) {1'b0}}};
+  logic signed [HighW-1:0] high_re_q[Rows];
+  logic signed [HighW-1:0] high_im_q[Rows];
+  logic signed [AccShift:0] low_re_q[Rows];
+  logic signed [AccShift:0] low_im_q[Rows];
+
+  function automatic logic signed [HighW-1:0] high_part(logic signed [AccW-AccShift-1:0] shifted);
+    if (shifted > (AccW - AccShift)'((1 << (HighW - 1)) - 1)) begin
+      return {1'b0, {(HighW - 1) {1'b1}}};
+    end else if (shifted < -(AccW - AccShift)'(1 << (HighW - 1))) begin
+      return {1'b1, {(HighW - 1) {1'b0}}};
     end
-    return RoundW'(shifted);
+    return HighW'(shifted);
   endfunction
 
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < Rows; k++) begin
-      round_re_q[k] <= round_acc(acc_re_q[k]);
-      round_im_q[k] <= round_acc(acc_im_q[k]);
+      high_re_q[k] <= high_part(acc_re_q[k][AccW-1:AccShift]);
+      high_im_q[k] <= high_part(acc_im_q[k][AccW-1:AccShift]);
+      low_re_q[k]  <= {1'b0, acc_re_q[k][AccShift-1:0]};
+      low_im_q[k]  <= {1'b0, acc_im_q[k][AccShift-1:0]};
     end
   end
 
-  // squares
+  // squares and cross products, each with its rounding constant
   logic [SquareW-1:0] square_re_q[Rows];
   logic [SquareW-1:0] square_im_q[Rows];
+  logic signed [CrossW-1:0] cross_re_q[Rows];
+  logic signed [CrossW-1:0] cross_im_q[Rows];
 
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < Rows; k++) begin
-      square_re_q[k] <= SquareW'(round_re_q[k] * round_re_q[k]);
-      square_im_q[k] <= SquareW'(round_im_q[k] * round_im_q[k]);
+      square_re_q[k] <= SquareW'(high_re_q[k] * high_re_q[k]) + SquareW'(1 << (SquareShift - 1));
+      square_im_q[k] <= SquareW'(high_im_q[k] * high_im_q[k]) + SquareW'(1 << (SquareShift - 1));
+      cross_re_q[k] <= CrossW'(high_re_q[k] * low_re_q[k]) + CrossW'(1 << (CrossShift - 1));
+      cross_im_q[k] <= CrossW'(high_im_q[k] * low_im_q[k]) + CrossW'(1 << (CrossShift - 1));
+    end
+  end
+
+  // terms in quarter LSBs
+  logic signed [TermW-1:0] term_re_q[Rows];
+  logic signed [TermW-1:0] term_im_q[Rows];
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < Rows; k++) begin
+      term_re_q[k] <= TermW'(square_re_q[k] >> SquareShift) + TermW'(cross_re_q[k] >>> CrossShift);
+      term_im_q[k] <= TermW'(square_im_q[k] >> SquareShift) + TermW'(cross_im_q[k] >>> CrossShift);
     end
   end
 
   // magnitudes of the valid rows and the row tree, level 0 holds the magnitudes
-  logic [TotalW-1:0] row_sum_q[RowLevels+1][Rows];
+  logic signed [TotalW-1:0] row_sum_q[RowLevels+1][Rows];
 
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < Rows; k++) begin
-      if (ctrl_q[StSquare].rows[k]) begin
-        row_sum_q[0][k] <= TotalW'(square_re_q[k][SquareW-1:AccShift]) +
-            TotalW'(square_im_q[k][SquareW-1:AccShift]);
+      if (ctrl_q[StTerm].rows[k]) begin
+        row_sum_q[0][k] <= TotalW'(term_re_q[k]) + TotalW'(term_im_q[k]);
       end else begin
         row_sum_q[0][k] <= '0;
       end
@@ -460,6 +483,18 @@ module hd_match
     end
   end
 
+  // A term can come out a quarter LSB below zero when the accumulator is near zero, so the
+  // rounded total is clamped at both ends.
+  logic [ScoreW-1:0] score_q;
+
+  always_ff @(posedge clk_i) begin
+    logic signed [TotalW-1:0] rounded;
+    rounded = (row_sum_q[RowLevels][0] + TotalW'(1 << (FracBits - 1))) >>> FracBits;
+    if (rounded < 0) score_q <= '0;
+    else if (rounded > ScoreMax) score_q <= '1;
+    else score_q <= ScoreW'(rounded);
+  end
+
   // output FIFO and job tokens
   score_entry_t score_in;
   score_entry_t score_head;
@@ -470,14 +505,13 @@ module hd_match
   logic token_out_valid;
   logic [$clog2(TokenDepth+1)-1:0] token_count;
 
-  assign score_pushed = ctrl_q[StTotal].valid && ctrl_q[StTotal].word_last;
+  assign score_pushed = ctrl_q[StScore].valid && ctrl_q[StScore].word_last;
 
   always_comb begin
-    score_in.score = (row_sum_q[RowLevels][0] > TotalW'({ScoreW{1'b1}})) ? '1 :
-        ScoreW'(row_sum_q[RowLevels][0]);
-    score_in.first = ctrl_q[StTotal].cw_first;
-    score_in.last = ctrl_q[StTotal].cw_last;
-    score_in.ecc = ctrl_q[StTotal].ecc;
+    score_in.score = score_q;
+    score_in.first = ctrl_q[StScore].cw_first;
+    score_in.last = ctrl_q[StScore].cw_last;
+    score_in.ecc = ctrl_q[StScore].ecc;
   end
 
   hd_fifo #(
@@ -553,7 +587,7 @@ module hd_match
 
   always_comb begin
     pipe_busy = 1'b0;
-    for (int s = 1; s <= StTotal; s++) pipe_busy |= ctrl_q[s].valid;
+    for (int s = 1; s <= StScore; s++) pipe_busy |= ctrl_q[s].valid;
   end
 
   assign stage_mon_o.busy  = (full_q != '0) || fill_open_q || pipe_busy || (score_count != '0);
@@ -613,6 +647,33 @@ module hd_match
   a_release_owned :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     (release_half & ~spent_q) == '0);
+
+  // banks of the filled halves in fill order, kept apart from half_job_q for the read check
+  logic [3:0][1:0] fill_bank_q;
+  logic [1:0] fill_bank_wr_q;
+  logic [1:0] fill_bank_rd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_bank_q    <= '0;
+      fill_bank_wr_q <= '0;
+      fill_bank_rd_q <= '0;
+    end else if (clear_i) begin
+      fill_bank_wr_q <= '0;
+      fill_bank_rd_q <= '0;
+    end else begin
+      if (fill_fire && qh_last_i) begin
+        fill_bank_q[fill_bank_wr_q] <= qh_job_i.bank;
+        fill_bank_wr_q <= fill_bank_wr_q + 1'b1;
+      end
+      if (issue_fire && issue_job_last) fill_bank_rd_q <= fill_bank_rd_q + 1'b1;
+    end
+  end
+
+  a_read_own_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    cb_rd_en_o |-> (fill_bank_wr_q != fill_bank_rd_q) &&
+      (cb_rd_bank_o == fill_bank_q[fill_bank_rd_q]));
 
   a_tokens_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) token_count <= ($clog2(

@@ -2,6 +2,8 @@
 """Codebook, Q^H rows and expected scores for the match engine smoke test."""
 
 import argparse
+from fractions import Fraction
+
 import numpy as np
 
 BUILDS = {
@@ -13,8 +15,12 @@ FAULT_NONE = 0x00
 FAULT_SNAP_CRC = 0x21
 FAULT_ECC_UNCORR = 0x42
 QH_SCALE = 2**17
-ROUND_SHIFT = 12
-ROUND_W = 24
+ACC_SHIFT = 12
+HIGH_W = 24
+FRAC_BITS = 2
+SQUARE_SHIFT = ACC_SHIFT - FRAC_BITS
+CROSS_SHIFT = 2 * ACC_SHIFT - 1 - FRAC_BITS
+SCORE_SHIFT = 36
 SCORE_MAX = 2**32 - 1
 
 
@@ -51,14 +57,19 @@ def basis_rows(build, rng, num_ch, num_basis, banks, bank):
     return rows
 
 
-def round_acc(value):
-    rounded = (value + (1 << (ROUND_SHIFT - 1))) >> ROUND_SHIFT
-    return min(max(rounded, -(1 << (ROUND_W - 1))), (1 << (ROUND_W - 1)) - 1)
+def rounded_shift(value, shift):
+    return (value + (1 << (shift - 1))) >> shift
 
 
-def score(rows, row_valid, codeword, num_ch):
-    """The documented fixed-point score, in exact integer arithmetic."""
-    total = 0
+def square_term(value):
+    """value^2 / 2^36 in quarter LSBs, from the high part of value and its cross product."""
+    high = min(max(value >> ACC_SHIFT, -(1 << (HIGH_W - 1))), (1 << (HIGH_W - 1)) - 1)
+    low = value & ((1 << ACC_SHIFT) - 1)
+    return rounded_shift(high * high, SQUARE_SHIFT) + rounded_shift(high * low, CROSS_SHIFT)
+
+
+def inner_products(rows, row_valid, codeword, num_ch):
+    products = []
     for row, valid in zip(rows, row_valid):
         if not valid:
             continue
@@ -69,10 +80,22 @@ def score(rows, row_valid, codeword, num_ch):
             a_re, a_im = int(codeword[n].real), int(codeword[n].imag)
             acc_re += q_re * a_re - q_im * a_im
             acc_im += q_re * a_im + q_im * a_re
-        re = round_acc(acc_re)
-        im = round_acc(acc_im)
-        total += ((re * re) >> ROUND_SHIFT) + ((im * im) >> ROUND_SHIFT)
-    return min(total, SCORE_MAX)
+        products.append((acc_re, acc_im))
+    return products
+
+
+def score(rows, row_valid, codeword, num_ch):
+    """The documented fixed-point score, in exact integer arithmetic."""
+    total = 0
+    for acc_re, acc_im in inner_products(rows, row_valid, codeword, num_ch):
+        total += square_term(acc_re) + square_term(acc_im)
+    return min(max(rounded_shift(total, FRAC_BITS), 0), SCORE_MAX)
+
+
+def exact_score(rows, row_valid, codeword, num_ch):
+    """The sum of |q_k^H a|^2 / 2^36 without rounding or saturation."""
+    total = sum(re * re + im * im for re, im in inner_products(rows, row_valid, codeword, num_ch))
+    return Fraction(total, 2**SCORE_SHIFT)
 
 
 def main():
@@ -120,6 +143,8 @@ def main():
                      int(rng.integers(1, full + 1)), int(rng.integers(0, build["banks"])),
                      FAULT_NONE, 1, -1, 2))
 
+    worst_error = Fraction(0)
+    worst_gap = None
     with open(f"{args.out_dir}/jobs.txt", "w", encoding="ascii") as out:
         out.write(f"{len(plan)}\n")
         for tag, (num_ch, num_basis, cw_count, bank, fault, held, ecc_read, phase) in enumerate(plan):
@@ -149,6 +174,18 @@ def main():
                 out.write(" ".join(parts) + f" {valid}\n")
             scores = [score(rows, row_valid, banks[bank][c], num_ch) for c in range(cw_count)]
             out.write(" ".join(str(s) for s in scores) + "\n")
+            if phase == 3:
+                continue
+            exact = [exact_score(rows, row_valid, banks[bank][c], num_ch) for c in range(cw_count)]
+            worst_error = max([worst_error] + [abs(s - e) for s, e in zip(scores, exact)])
+            for c in range(1, cw_count - 1):
+                if exact[c - 1] < exact[c] > exact[c + 1]:
+                    gap = min(exact[c] - exact[c - 1], exact[c] - exact[c + 1])
+                    worst_gap = gap if worst_gap is None else min(worst_gap, gap)
+
+    # rows at the full 20-bit range saturate on purpose and are left out of the figures
+    print(f"match_model: worst score error {float(worst_error):.2f} LSB against the exact "
+          f"sum of squares, smallest step from a peak to a neighbour {float(worst_gap or 0):.0f} LSB")
 
 
 if __name__ == "__main__":

@@ -4,6 +4,7 @@ set -euo pipefail
 
 build=${1:-large}
 seed=${2:-1}
+latencies=${LATENCIES:-"2 4"}
 case "$build" in
   large) small=0 ;;
   small) small=1 ;;
@@ -17,12 +18,14 @@ cd "$root"
 
 python3 dv/unit/match/match_model.py "$build" "$out" --seed "$seed"
 
-verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --top-module tb_match -GSmall="$small" -f dv/unit/match/match.f \
-  --Mdir "$out/obj" -o tb_match -j 2 >"$out/build.log" 2>&1 || {
-  tail -30 "$out/build.log" >&2
-  exit 1
-}
-
-"$out/obj/tb_match" +cases="$out" +seed="$seed" | tee "$out/sim.log"
-grep -q "tb_match: PASS" "$out/sim.log"
+# the codebook read latency is swept over the range the bank RAMs may take
+for latency in $latencies; do
+  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --top-module tb_match -GSmall="$small" -GReadLatency="$latency" -f dv/unit/match/match.f \
+    --Mdir "$out/obj_$latency" -o tb_match -j 2 >"$out/build_$latency.log" 2>&1 || {
+    tail -30 "$out/build_$latency.log" >&2
+    exit 1
+  }
+  "$out/obj_$latency/tb_match" +cases="$out" +seed="$seed" | tee "$out/sim_$latency.log"
+  grep -q "tb_match: PASS" "$out/sim_$latency.log"
+done

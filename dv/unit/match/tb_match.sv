@@ -2,6 +2,7 @@ module tb_match;
   import hd_pkg::*;
 
   parameter bit Small = 1'b0;
+  parameter int unsigned ReadLatency = CbReadLatency;
   localparam hd_cfg_t Cfg = Small ? HdCfgSmall : HdCfgLarge;
   localparam int unsigned WordsPerCw = Cfg.NumCh / Cfg.MatchElems;
   localparam int unsigned BankWords = Cfg.BankCodewords * WordsPerCw;
@@ -77,7 +78,8 @@ module tb_match;
   always #1 clk = !clk;
 
   hd_match #(
-    .Cfg(Cfg)
+    .Cfg        (Cfg),
+    .ReadLatency(ReadLatency)
   ) u_dut (
     .clk_i          (clk),
     .rst_ni         (rst_n),
@@ -175,23 +177,34 @@ module tb_match;
     $fclose(fd);
   endtask
 
-  // codebook RAM model, data two cycles after the request
-  logic rd_en_q;
-  logic [1:0] rd_bank_q;
-  logic [BankAddrW-1:0] rd_addr_q;
-  logic rd_uncorr_q;
+  // codebook RAM model, data ReadLatency cycles after the request
+  localparam int unsigned LastDelay = ReadLatency - 1;
+
+  logic [LastDelay:1] rd_en_q;
+  logic [LastDelay:1][1:0] rd_bank_q;
+  logic [LastDelay:1][BankAddrW-1:0] rd_addr_q;
+  logic [LastDelay:1] rd_uncorr_q;
   int unsigned read_count = 0;
   int unsigned ecc_read_at = '1;
 
   always @(posedge clk) begin
-    rd_en_q <= cb_rd_en;
-    rd_bank_q <= cb_rd_bank;
-    rd_addr_q <= cb_rd_addr;
-    rd_uncorr_q <= cb_rd_en && (read_count == ecc_read_at);
+    rd_en_q[1] <= cb_rd_en;
+    rd_bank_q[1] <= cb_rd_bank;
+    rd_addr_q[1] <= cb_rd_addr;
+    rd_uncorr_q[1] <= cb_rd_en && (read_count == ecc_read_at);
+    for (int d = 2; d <= LastDelay; d++) begin
+      rd_en_q[d] <= rd_en_q[d-1];
+      rd_bank_q[d] <= rd_bank_q[d-1];
+      rd_addr_q[d] <= rd_addr_q[d-1];
+      rd_uncorr_q[d] <= rd_uncorr_q[d-1];
+    end
     if (cb_rd_en) read_count <= read_count + 1;
-    if (rd_en_q) cb_rd_data <= cb_mem[int'(rd_bank_q)*BankWords+int'(rd_addr_q)];
-    else cb_rd_data <= 'x;
-    cb_rd_uncorr <= rd_en_q && rd_uncorr_q;
+    if (rd_en_q[LastDelay]) begin
+      cb_rd_data <= cb_mem[int'(rd_bank_q[LastDelay])*BankWords+int'(rd_addr_q[LastDelay])];
+    end else begin
+      cb_rd_data <= 'x;
+    end
+    cb_rd_uncorr <= rd_en_q[LastDelay] && rd_uncorr_q[LastDelay];
   end
 
   // Q^H rows, sent ahead of the engine as the ping-pong buffer allows
@@ -369,8 +382,8 @@ module tb_match;
       while (jobs_done == done_before) @(negedge clk);
     end
     repeat (30) @(negedge clk);
-    $display("tb_match: %0d jobs, %0d reads, %0d reads in the throughput phase", jobs.size(),
-             read_count, phase_reads);
+    $display("tb_match: read latency %0d, %0d jobs, %0d reads, %0d reads in the throughput phase",
+             ReadLatency, jobs.size(), read_count, phase_reads);
     if (errors != 0) $fatal(1, "tb_match: %0d errors", errors);
     $display("tb_match: PASS");
     $finish;
