@@ -28,7 +28,6 @@ module hd_fifo #(
 
   assign in_ready_o = (count_q != CountW'(Depth));
   assign out_valid_o = (count_q != '0);
-  assign out_data_o = mem_q[rd_ptr_q];
   assign count_o = count_q;
   assign push = in_valid_i && in_ready_o;
   assign pop = out_valid_o && out_ready_i;
@@ -52,6 +51,14 @@ module hd_fifo #(
       if (pop) rd_ptr_q <= next_ptr(rd_ptr_q);
       if (push && !pop) count_q <= count_q + 1'b1;
       else if (pop && !push) count_q <= count_q - 1'b1;
+    end
+  end
+
+  // read select built from the entries, so no pointer value can read past the last one
+  always_comb begin
+    out_data_o = '0;
+    for (int unsigned i = 0; i < Depth; i++) begin
+      out_data_o |= {$bits(T) {rd_ptr_q == PtrW'(i)}} & mem_q[i];
     end
   end
 

@@ -150,7 +150,8 @@ module hd_e2e_check
   end
 
   // beat position within the object
-  assign s0_beat_idx = s0_beat_q.first ? '0 : beat_count_q[s0_beat_q.tag.stream];
+  assign s0_beat_idx = s0_beat_q.first ? '0 :
+      (s0_beat_q.tag.stream < StreamW'(NumStreams)) ? beat_count_q[s0_beat_q.tag.stream] : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -172,6 +173,7 @@ module hd_e2e_check
   logic [DataW-1:0] crc_data;
   word_pair_t words;
   logic [LenW+BeatIdxW-1:0] tail_start;
+  logic [HalfW-1:0] held;
 
   assign last_partial = ByteIdxW'(ObjHeaderBytes) + s0_beat_q.tag.exp_len[ByteIdxW-1:0];
   assign last_bytes   = (last_partial == '0) ? (ByteIdxW + 1)'(BusBytes) : {1'b0, last_partial};
@@ -194,6 +196,7 @@ module hd_e2e_check
   end
 
   assign tail_start = (LenW + BeatIdxW)'(s0_beat_idx) << ByteIdxW;
+  assign held = (s0_beat_q.tag.stream < StreamW'(NumStreams)) ? hold_q[s0_beat_q.tag.stream] : '0;
 
   always_comb begin
     words.stream = s0_beat_q.tag.stream;
@@ -202,7 +205,7 @@ module hd_e2e_check
     words.main_idx = WordIdxW'(s0_beat_idx - 1'b1);
     words.tail_idx = WordIdxW'(s0_beat_idx);
     if (SplitHeader) begin
-      words.main_data = {s0_data_q[HalfW-1:0], hold_q[s0_beat_q.tag.stream]};
+      words.main_data = {s0_data_q[HalfW-1:0], held};
       words.tail_data = {{HalfW{1'b0}}, s0_data_q[DataW-1:HalfW]};
       words.tail_valid = s0_beat_q.last && ((LenW + BeatIdxW)'(s0_beat_q.tag.exp_len) > tail_start);
     end else begin
@@ -264,6 +267,8 @@ module hd_e2e_check
   logic word_push_ready;
   logic [MarkW-1:0] push_count_q;
   logic [MarkW-1:0] push_count_next;
+  logic [31:0] s1_data_id;
+  logic [7:0] s1_window;
 
   hd_crc32 #(
       .Bytes(BusBytes)
@@ -272,6 +277,15 @@ module hd_e2e_check
       .data_i(s1_crc_data_q),
       .crc_o (data_term)
   );
+
+  always_comb begin
+    s1_data_id = '0;
+    s1_window  = '0;
+    if (s1_ctl_q.stream < StreamW'(NumStreams)) begin
+      s1_data_id = stream_cfg_i[s1_ctl_q.stream].data_id;
+      s1_window  = stream_cfg_i[s1_ctl_q.stream].window;
+    end
+  end
 
   assign main_start = (LenW + BeatIdxW)'(s1_words_q.main_idx) << ByteIdxW;
   assign main_left = (LenW + BeatIdxW + 1)'(s1_ctl_q.exp_len) - {1'b0, main_start};
@@ -309,9 +323,9 @@ module hd_e2e_check
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
       s2_ctl_q <= s1_ctl_q;
-      s2_ctl_q.id_ok <= (s1_data_id_q == stream_cfg_i[s1_ctl_q.stream].data_id);
+      s2_ctl_q.id_ok <= (s1_data_id_q == s1_data_id);
       s2_ctl_q.len_ok <= (s1_length_q == s1_ctl_q.exp_len);
-      s2_ctl_q.cnt_less_window <= s1_ctl_q.hdr_cnt - CntW'(stream_cfg_i[s1_ctl_q.stream].window);
+      s2_ctl_q.cnt_less_window <= s1_ctl_q.hdr_cnt - CntW'(s1_window);
       s2_ctl_q.mark <= push_count_next;
       s2_term_q <= data_term;
     end
@@ -321,7 +335,8 @@ module hd_e2e_check
   logic [31:0] state_sel;
   logic [31:0] state_adv;
 
-  assign state_sel = s2_ctl_q.first ? 32'hFFFF_FFFF : crc_state_q[s2_ctl_q.stream];
+  assign state_sel = s2_ctl_q.first ? 32'hFFFF_FFFF :
+      (s2_ctl_q.stream < StreamW'(NumStreams)) ? crc_state_q[s2_ctl_q.stream] : '0;
 
   hd_crc32 #(
       .Bytes(BusBytes)
@@ -385,7 +400,8 @@ module hd_e2e_check
     end
   end
 
-  assign crc_expected = s3_ctl_q.first ? s3_ctl_q.hdr_crc : hdr_crc_q[s3_ctl_q.stream];
+  assign crc_expected = s3_ctl_q.first ? s3_ctl_q.hdr_crc :
+      (s3_ctl_q.stream < StreamW'(NumStreams)) ? hdr_crc_q[s3_ctl_q.stream] : '0;
 
   always_ff @(posedge clk_i) begin
     if (s3_valid_q && s3_ctl_q.first) begin
@@ -415,6 +431,7 @@ module hd_e2e_check
   logic cnt_en;
   hd_stream_sts_t entry;
   hd_stream_sts_t entry_next;
+  obj_t obj_stored;
   obj_t obj;
   obj_t obj_next;
   logic [7:0] skip_cur;
@@ -429,13 +446,22 @@ module hd_e2e_check
   logic resync_pulse;
   hd_e2e_fault_t fault_next;
 
-  assign window = stream_cfg_i[s4_ctl_q.stream].window;
-  assign cnt_en = stream_cfg_i[s4_ctl_q.stream].cnt_en;
-  assign entry  = table_q[s4_ctl_q.stream];
+  always_comb begin
+    window = '0;
+    cnt_en = 1'b0;
+    entry = '0;
+    obj_stored = '0;
+    if (s4_ctl_q.stream < StreamW'(NumStreams)) begin
+      window = stream_cfg_i[s4_ctl_q.stream].window;
+      cnt_en = stream_cfg_i[s4_ctl_q.stream].cnt_en;
+      entry = table_q[s4_ctl_q.stream];
+      obj_stored = obj_q[s4_ctl_q.stream];
+    end
+  end
 
   always_comb begin
     skip_cur = entry.skip;
-    obj = obj_q[s4_ctl_q.stream];
+    obj = obj_stored;
     diff = s4_ctl_q.hdr_cnt - entry.ref_cnt;
     diff_past_window = s4_ctl_q.cnt_less_window - entry.ref_cnt;
     in_window = 1'b0;
