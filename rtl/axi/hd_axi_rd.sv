@@ -79,10 +79,14 @@ module hd_axi_rd
   logic                          burst_last;
   logic                          issue;
 
-  // AR register
+  // AR register and accepted burst
   hd_axi_ax_t                    ar_q;
   logic                          ar_valid_q;
+  entry_t                        ar_entry_q;
   logic                          ar_free;
+  logic                          ar_accept;
+  logic                          grant_valid_q;
+  entry_t                        grant_entry_q;
 
   // outstanding table
   logic       [  NumEntries-1:0] entry_valid_q;
@@ -92,6 +96,7 @@ module hd_axi_rd
   logic       [      EntryW-1:0] tail_q          [    NumIds];
   logic       [      CountW-1:0] id_count_q      [    NumIds];
   logic       [        LenW-1:0] beat_count_q    [    NumIds];
+  logic       [      CountW-1:0] held_q;
   logic                          table_full;
   logic       [      EntryW-1:0] alloc_idx;
   logic       [      AxiIdW-1:0] alloc_id;
@@ -192,19 +197,26 @@ module hd_axi_rd
     if (!rst_ni) begin
       ar_valid_q <= 1'b0;
       ar_q       <= '0;
+      ar_entry_q <= '0;
     end else if (clear_i) begin
       ar_valid_q <= 1'b0;
     end else if (issue) begin
       ar_valid_q <= 1'b1;
-      ar_q.id    <= cur_tag_q.stream;
-      ar_q.addr  <= cur_addr_q;
-      ar_q.len   <= 8'(burst_beats - 1'b1);
-      ar_q.size  <= 3'(SizeW);
+      ar_entry_q <= '{
+          tag: cur_tag_q,
+          cmd_first: cur_first_q,
+          cmd_last: burst_last,
+          len: LenW'(burst_beats - 1'b1)
+      };
+      ar_q.id <= cur_tag_q.stream;
+      ar_q.addr <= cur_addr_q;
+      ar_q.len <= 8'(burst_beats - 1'b1);
+      ar_q.size <= 3'(SizeW);
       ar_q.burst <= AxiBurstIncr;
-      ar_q.lock  <= 1'b0;
+      ar_q.lock <= 1'b0;
       ar_q.cache <= 4'b0000;
-      ar_q.prot  <= 3'b000;
-      ar_q.qos   <= 4'b0000;
+      ar_q.prot <= 3'b000;
+      ar_q.qos <= 4'b0000;
     end else if (ar_ready_i) begin
       ar_valid_q <= 1'b0;
     end
@@ -212,9 +224,40 @@ module hd_axi_rd
 
   assign ar_o = ar_q;
   assign ar_valid_o = ar_valid_q;
+  assign ar_accept = ar_valid_q && ar_ready_i;
+
+  // An accepted burst enters the table one cycle after its handshake, in step with the R input
+  // register, so that an R beat sent before or with the handshake finds no entry and is stray.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_valid_q <= 1'b0;
+      grant_entry_q <= '0;
+    end else if (clear_i) begin
+      grant_valid_q <= 1'b0;
+    end else begin
+      grant_valid_q <= ar_accept;
+      if (ar_accept) begin
+        grant_entry_q <= ar_entry_q;
+      end
+    end
+  end
+
+  // bursts held in the table, the AR register and the grant stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else if (clear_i) begin
+      held_q <= '0;
+    end else if (issue && !pop) begin
+      held_q <= held_q + 1'b1;
+    end else if (pop && !issue) begin
+      held_q <= held_q - 1'b1;
+    end
+  end
+
+  assign table_full = (held_q == CountW'(NumEntries));
 
   // free entry
-  assign table_full = &entry_valid_q;
 
   always_comb begin
     alloc_idx = '0;
@@ -225,7 +268,7 @@ module hd_axi_rd
     end
   end
 
-  assign alloc_id  = cur_tag_q.stream;
+  assign alloc_id  = grant_entry_q.tag.stream;
 
   // R input stage
   assign r_ready_o = run_q;
@@ -287,15 +330,10 @@ module hd_axi_rd
         head_q[r_id_q] <= entry_next_q[hit_idx];
       end
 
-      // allocate at issue, linked behind the last burst of the same ID
-      if (issue) begin
+      // allocate after the handshake, linked behind the last burst of the same ID
+      if (grant_valid_q) begin
         entry_valid_q[alloc_idx] <= 1'b1;
-        entry_q[alloc_idx] <= '{
-            tag: cur_tag_q,
-            cmd_first: cur_first_q,
-            cmd_last: burst_last,
-            len: LenW'(burst_beats - 1'b1)
-        };
+        entry_q[alloc_idx] <= grant_entry_q;
         tail_q[alloc_id] <= alloc_idx;
         // when the only burst of the ID retires in this cycle, its next pointer is stale, so
         // the new entry becomes the head directly
@@ -309,9 +347,10 @@ module hd_axi_rd
 
       // per-ID counts
       for (int i = 0; i < NumIds; i++) begin
-        if (issue && (alloc_id == AxiIdW'(i)) && !(pop && (r_id_q == AxiIdW'(i)))) begin
+        if (grant_valid_q && (alloc_id == AxiIdW'(i)) && !(pop && (r_id_q == AxiIdW'(i)))) begin
           id_count_q[i] <= id_count_q[i] + 1'b1;
-        end else if (pop && (r_id_q == AxiIdW'(i)) && !(issue && (alloc_id == AxiIdW'(i)))) begin
+        end else if (pop && (r_id_q == AxiIdW'(i)) &&
+                     !(grant_valid_q && (alloc_id == AxiIdW'(i)))) begin
           id_count_q[i] <= id_count_q[i] - 1'b1;
         end
       end
@@ -345,7 +384,7 @@ module hd_axi_rd
     beat_data_o <= r_data_q;
   end
 
-  assign idle_o = !(|entry_valid_q) && !ar_valid_q;
+  assign idle_o = !(|entry_valid_q) && !ar_valid_q && !grant_valid_q;
 
 `ifndef SYNTHESIS
   a_ar_stable :
@@ -367,7 +406,12 @@ module hd_axi_rd
     ar_valid_o |-> (ar_o.len < 8'(AxiMaxBurstBeats)));
 
   a_table_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> !table_full);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_valid_q |-> !(&entry_valid_q));
+
+  a_held_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_q == CountW'($countones(
+      entry_valid_q
+  ) + 32'(ar_valid_q) + 32'(grant_valid_q)));
 
   a_cmd_not_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -88,7 +88,16 @@ module hd_axi_wr
   // AW register
   hd_axi_ax_t                     aw_q;
   logic                           aw_valid_q;
+  slot_idx_t                      aw_slot_q;
   logic                           aw_free;
+
+  // handshakes seen by the B lookup
+  logic                           aw_sent_q;
+  slot_idx_t                      aw_sent_slot_q;
+  logic                           w_sent_q;
+  slot_idx_t                      w_sent_slot_q;
+  logic        [    NumSlots-1:0] slot_aw_done_q;
+  logic        [    NumSlots-1:0] slot_w_done_q;
 
   // W order and beats
   logic                           wq_in_ready;
@@ -201,10 +210,12 @@ module hd_axi_wr
     if (!rst_ni) begin
       aw_valid_q <= 1'b0;
       aw_q       <= '0;
+      aw_slot_q  <= '0;
     end else if (clear_i) begin
       aw_valid_q <= 1'b0;
     end else if (issue) begin
       aw_valid_q <= 1'b1;
+      aw_slot_q  <= issue_idx;
       aw_q.id    <= AxiIdW'(issue_ring);
       aw_q.addr  <= slot_cmd_q[issue_idx].addr;
       aw_q.len   <= 8'(BeatsPerRec - 1);
@@ -274,6 +285,47 @@ module hd_axi_wr
     end
   end
 
+  // A write is outstanding for its B once its AW and its last W beat have been accepted. Both
+  // handshakes reach the slot flags one cycle late, in step with the B input register, so that a
+  // B response sent before or with either handshake finds no write and is stray.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_sent_q      <= 1'b0;
+      aw_sent_slot_q <= '0;
+      w_sent_q       <= 1'b0;
+      w_sent_slot_q  <= '0;
+    end else if (clear_i) begin
+      aw_sent_q <= 1'b0;
+      w_sent_q  <= 1'b0;
+    end else begin
+      aw_sent_q      <= aw_valid_q && aw_ready_i;
+      aw_sent_slot_q <= aw_slot_q;
+      w_sent_q       <= w_valid_q && w_ready_i && w_last_q;
+      w_sent_slot_q  <= w_slot_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_aw_done_q <= '0;
+      slot_w_done_q  <= '0;
+    end else if (clear_i) begin
+      slot_aw_done_q <= '0;
+      slot_w_done_q  <= '0;
+    end else begin
+      if (aw_sent_q) begin
+        slot_aw_done_q[aw_sent_slot_q] <= 1'b1;
+      end
+      if (w_sent_q) begin
+        slot_w_done_q[w_sent_slot_q] <= 1'b1;
+      end
+      if (issue) begin
+        slot_aw_done_q[issue_idx] <= 1'b0;
+        slot_w_done_q[issue_idx]  <= 1'b0;
+      end
+    end
+  end
+
   assign w_data_o  = w_data_q;
   assign w_strb_o  = '1;
   assign w_last_o  = w_last_q;
@@ -319,7 +371,8 @@ module hd_axi_wr
   end
 
   assign b_ring = b_id_q[1:0];
-  assign b_hit = b_valid_q && (b_id_q < AxiIdW'(NumRings)) && ring_out_valid[b_ring];
+  assign b_hit = b_valid_q && (b_id_q < AxiIdW'(NumRings)) && ring_out_valid[b_ring] &&
+      slot_aw_done_q[b_slot] && slot_w_done_q[b_slot];
   assign b_slot = ring_out[b_ring];
   assign b_err = (b_resp_q != AxiRespOkay);
   assign b_retry = b_hit && b_err && !drain_i && (slot_retry_q[b_slot] < retry_limit_i);

@@ -111,6 +111,15 @@ module tb;
     return hash[15:8] ^ hash[31:24] ^ addr[7:0];
   endfunction
 
+  // a write on this ID between its AW handshake and its last W beat, or with its AW still waiting
+  function automatic bit write_open(logic [AxiIdW-1:0] id);
+    if (axi_req.aw_valid && (axi_req.aw.id == id)) return 1'b1;
+    foreach (aw_wait[i]) begin
+      if (aw_wait[i].id == id) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic logic [DataW-1:0] mem_word(longint unsigned addr);
     logic [DataW-1:0] word;
     for (int i = 0; i < Bytes; i++) begin
@@ -129,6 +138,7 @@ module tb;
   int unsigned b_lat_max = 30;
   int unsigned stray_pct = 1;
   bit stray_on_streams = 1'b0;
+  int unsigned stray_window_pct = 0;
 
   // memory model state
   typedef struct {
@@ -163,6 +173,10 @@ module tb;
   record_t written[longint unsigned];
   int unsigned stray_sent = 0;
   int unsigned stray_seen = 0;
+  int unsigned stray_r_free = 0;
+  int unsigned stray_r_window = 0;
+  int unsigned stray_b_free = 0;
+  int unsigned stray_b_window = 0;
   int unsigned rd_err_expected = 0;
   int unsigned rd_err_seen = 0;
   int unsigned wr_err_expected = 0;
@@ -288,17 +302,38 @@ module tb;
           void'(rd_queue[id].pop_front());
         end
         r_sent = 1'b1;
-      end else if (chance(stray_pct)) begin
-        // strays use IDs that no stream uses, or any free ID while the dut is idle
-        if (stray_on_streams) id = AxiIdW'(rnd(NumIds));
-        else id = AxiIdW'(UsedStreams + rnd(NumIds - UsedStreams));
+      end else if (axi_req.ar_valid && (rd_queue[axi_req.ar.id].size() == 0) && chance(
+              stray_window_pct
+          )) begin
+        // a beat on the ID of an AR that waits for its handshake, or is accepted in this cycle
+        id = axi_req.ar.id;
         rsp_next.r_valid = 1'b1;
         rsp_next.r_id = id;
-        rsp_next.r_data = '0;
-        rsp_next.r_resp = chance(50) ? AxiRespOkay : AxiRespSlvErr;
-        rsp_next.r_last = 1'b1;
+        rsp_next.r_data = mem_word(longint'(axi_req.ar.addr));
+        rsp_next.r_resp = AxiRespOkay;
+        rsp_next.r_last = (axi_req.ar.len == '0);
         stray_sent++;
+        stray_r_window++;
         stray_now = 1'b1;
+      end else if (chance(stray_pct)) begin
+        // strays use IDs that no stream uses, or any ID with no burst open at the memory
+        candidates.delete();
+        for (int i = 0; i < NumIds; i++) begin
+          if (stray_on_streams ? (rd_queue[i].size() == 0) : (i >= UsedStreams)) begin
+            candidates.push_back(AxiIdW'(i));
+          end
+        end
+        if (candidates.size() != 0) begin
+          id = candidates[rnd(candidates.size())];
+          rsp_next.r_valid = 1'b1;
+          rsp_next.r_id = id;
+          rsp_next.r_data = '0;
+          rsp_next.r_resp = chance(50) ? AxiRespOkay : AxiRespSlvErr;
+          rsp_next.r_last = 1'b1;
+          stray_sent++;
+          if (id < UsedStreams) stray_r_free++;
+          stray_now = 1'b1;
+        end
       end
       if (!r_sent && !stray_now) begin
         rsp_next.r_valid = 1'b0;
@@ -382,14 +417,41 @@ module tb;
         rsp_next.b_resp = b.resp;
         if (b.resp != AxiRespOkay) wr_err_expected++;
         b_sent = 1'b1;
+      end else if (!stray_now && (stray_window_pct != 0) && chance(stray_window_pct)) begin
+        // a response on a ring whose write still waits for its AW handshake or its last W beat
+        candidates.delete();
+        for (int i = 0; i < NumRings; i++) begin
+          if ((b_queue[i].size() == 0) && write_open(AxiIdW'(i))) candidates.push_back(AxiIdW'(i));
+        end
+        if (candidates.size() != 0) begin
+          id = candidates[rnd(candidates.size())];
+          rsp_next.b_valid = 1'b1;
+          rsp_next.b_id = id;
+          rsp_next.b_resp = AxiRespOkay;
+          stray_sent++;
+          stray_b_window++;
+          b_sent = 1'b1;
+        end
       end else if (!stray_now && chance(stray_pct)) begin
-        if (stray_on_streams) id = AxiIdW'(rnd(NumIds));
-        else id = AxiIdW'(NumRings + rnd(NumIds - NumRings));
-        rsp_next.b_valid = 1'b1;
-        rsp_next.b_id = id;
-        rsp_next.b_resp = chance(50) ? AxiRespOkay : AxiRespSlvErr;
-        stray_sent++;
-        b_sent = 1'b1;
+        // a ring ID is used only while no response of it is waiting at the memory
+        candidates.delete();
+        for (int i = 0; i < NumIds; i++) begin
+          if (stray_on_streams ? (b_queue[i].size() == 0) : (i >= NumRings)) begin
+            candidates.push_back(AxiIdW'(i));
+          end
+        end
+        if (candidates.size() != 0) begin
+          id = candidates[rnd(candidates.size())];
+          rsp_next.b_valid = 1'b1;
+          rsp_next.b_id = id;
+          rsp_next.b_resp = chance(50) ? AxiRespOkay : AxiRespSlvErr;
+          stray_sent++;
+          if (id < NumRings) begin
+            if (write_open(id)) stray_b_window++;
+            else stray_b_free++;
+          end
+          b_sent = 1'b1;
+        end
       end
       if (!b_sent) begin
         rsp_next.b_valid = 1'b0;
@@ -715,6 +777,27 @@ module tb;
     stray_on_streams = 1'b0;
     repeat (10) @(posedge clk);
     check_counts("stray");
+
+    // strays in traffic on every ID with nothing outstanding, and R beats on the ID of an AR
+    // before its handshake, with slow AR and AW handshakes to widen that window
+    stray_on_streams = 1'b1;
+    stray_pct = 6;
+    stray_window_pct = 30;
+    ar_ready_pct = 30;
+    aw_ready_pct = 30;
+    traffic("stray in traffic", 300, 120, 20);
+    stray_on_streams = 1'b0;
+    stray_pct = 1;
+    stray_window_pct = 0;
+    ar_ready_pct = 80;
+    aw_ready_pct = 60;
+    $display(
+        "stray kinds: %0d R on free stream IDs, %0d R before the AR handshake, %0d B on free ring IDs, %0d B before the write completed",
+        stray_r_free, stray_r_window, stray_b_free, stray_b_window);
+    if (stray_r_free == 0) fail("no stray R beat on a stream ID in traffic");
+    if (stray_r_window == 0) fail("no stray R beat before an AR handshake");
+    if (stray_b_free == 0) fail("no stray B response on a free ring ID");
+    if (stray_b_window == 0) fail("no stray B response before its write completed");
 
     // no retries
     retry_limit <= 4'd0;
