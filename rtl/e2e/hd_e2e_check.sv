@@ -196,7 +196,6 @@ module hd_e2e_check
   end
 
   assign tail_start = (LenW + BeatIdxW)'(s0_beat_idx) << ByteIdxW;
-  assign held = (s0_beat_q.tag.stream < StreamW'(NumStreams)) ? hold_q[s0_beat_q.tag.stream] : '0;
 
   always_comb begin
     words.stream = s0_beat_q.tag.stream;
@@ -204,7 +203,9 @@ module hd_e2e_check
     words.main_valid = !s0_beat_q.first;
     words.main_idx = WordIdxW'(s0_beat_idx - 1'b1);
     words.tail_idx = WordIdxW'(s0_beat_idx);
+    held = '0;
     if (SplitHeader) begin
+      if (s0_beat_q.tag.stream < StreamW'(NumStreams)) held = hold_q[s0_beat_q.tag.stream];
       words.main_data = {s0_data_q[HalfW-1:0], held};
       words.tail_data = {{HalfW{1'b0}}, s0_data_q[DataW-1:HalfW]};
       words.tail_valid = s0_beat_q.last && ((LenW + BeatIdxW)'(s0_beat_q.tag.exp_len) > tail_start);
