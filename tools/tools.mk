@@ -3,16 +3,31 @@
 
 export SIM_CMD_poppy := $(abspath tools/sim_poppy.sh)
 ELAB_TOOL = gatesyn
+ELAB_DIR = $(BUILD)/elab
 
-.PHONY: elab-large elab-small test-poppy
+# warnings that fail the design check (SV-276: a read that can pass the end of an array)
+ELAB_FATAL = SV-276
 
-# top-level tests in the team simulator, outside CI
-test-poppy:
+.PHONY: elab-large elab-small test-4state
+
+# top-level tests in the team simulator, four-state, outside CI
+test-4state:
 	for entry in $$(grep -v '^#' dv/tests.txt | tr ' ' ':'); do \
 	  bash dv/run.sh $${entry%%:*} $${entry##*:} poppy || status=1; done; exit $${status:-0}
 
-elab-large:
-	$(ELAB_TOOL) lint --top $(LARGE_TOP) --rules chip --no-latches --ours syn/macro_ports.v --empty-blackboxes -f $(RTL_F)
+elab-large: ELAB_TOP = $(LARGE_TOP)
+elab-large: ELAB_FILES = -f $(RTL_F)
+elab-small: ELAB_TOP = $(SMALL_TOP)
+elab-small: ELAB_FILES = -f $(RTL_F) rtl/top/hd_doa_small.sv
 
-elab-small:
-	$(ELAB_TOOL) lint --top $(SMALL_TOP) --rules chip --no-latches --ours syn/macro_ports.v --empty-blackboxes -f $(RTL_F) rtl/top/hd_doa_small.sv
+elab-large elab-small:
+	@mkdir -p $(ELAB_DIR)
+	$(ELAB_TOOL) lint --top $(ELAB_TOP) --rules chip --no-latches --ours syn/macro_ports.v \
+	  --empty-blackboxes $(ELAB_FILES) > $(ELAB_DIR)/$@.log 2>&1 || { cat $(ELAB_DIR)/$@.log; exit 1; }
+	@cat $(ELAB_DIR)/$@.log
+	@grep -q -F '[$(ELAB_FATAL)]' $(ELAB_DIR)/$@.log; \
+	  case $$? in \
+	    1) ;; \
+	    0) echo "$@: refused, $(ELAB_FATAL) above"; exit 1 ;; \
+	    *) echo "$@: cannot read $(ELAB_DIR)/$@.log"; exit 1 ;; \
+	  esac
