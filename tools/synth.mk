@@ -9,9 +9,8 @@ SYNTH_MEMORY_BITS ?= 4096
 SYNTH_UNITS = hd_match hd_peak hd_qr hd_cov hd_cond hd_cb hd_e2e hd_axi hd_jobs hd_safety hd_alive
 UNIT ?= $(SYNTH_UNITS)
 
-# submodule files that the list lacks go after it
-SYNTH_LIST = $(shell cat $(RTL_F))
-SYNTH_SRCS = $(SYNTH_LIST) $(filter-out $(SYNTH_LIST),$(sort $(wildcard rtl/*/*.sv)))
+# the shipped list and the small build's wrapper, nothing else
+SYNTH_SRCS = $(shell cat $(RTL_F)) rtl/top/hd_doa_small.sv
 
 .PHONY: synth synth-unit
 
