@@ -22,53 +22,72 @@ if [ "$coverage" = 1 ]; then
   out=$root/build/cov/$build
   cov_flags=(--coverage-line --coverage-user)
   mkdir -p "$out/data"
+  rm -f "$out/data/${test_name}_$seed".*
 fi
 mkdir -p "$out"
 cd "$root"
-
-# file list for the build
-filelist=$out/files.f
-{
-  [ "$build" = small ] && echo "+define+HD_SMALL"
-  # unit packages and split units may land before the list names them
-  grep '/pkg/' rtl/hd_doa.f
-  for file in rtl/*/*_pkg.sv; do grep -qx "$file" rtl/hd_doa.f || echo "$file"; done
-  grep -v '/pkg/' rtl/hd_doa.f
-  for dir in rtl/*/; do echo "-y ${dir%/}"; done
-  echo "-f dv/tb/hd_tb.f"
-} > "$filelist.$$"
-cmp -s "$filelist.$$" "$filelist" || mv "$filelist.$$" "$filelist"
-rm -f "$filelist.$$"
 
 # measurement runs take their scenes from the generator at test time
 plusargs=(+TEST="$test_name")
 case $test_name in
   throughput | accuracy)
+    # they also run without coverage, which would slow them down, and leave a marker instead
+    if [ "$coverage" = 1 ]; then
+      touch "$out/data/${test_name}_$seed.measurement"
+      if [ "${COVERAGE_ONLY:-0}" = 1 ]; then
+        echo "SKIP $test_name $build (measurement test, no coverage)"
+        exit 0
+      fi
+      coverage=0
+      cov_flags=()
+      out=$root/build/verif/$build
+      mkdir -p "$out"
+    fi
     jobs=${JOBS:-2000}
     python3 dv/scripts/hd_scene.py --build "$build" --jobs "$jobs" --seed "$seed" \
       --out "$out/scenes_${test_name}_$jobs.txt"
     plusargs+=(+CASES="$out/scenes_${test_name}_$jobs.txt" +JOBS="$jobs" +TIMEOUT=$((jobs * 5000 + 500000)))
     ;;
 esac
+
+# file list for the build, from the shipped lists only
+filelist=$out/files.f
+{
+  if [ "$build" = small ]; then
+    echo "+define+HD_SMALL"
+    echo "-f rtl/hd_doa.f"
+    echo "rtl/top/hd_doa_small.sv"
+  else
+    echo "-f rtl/hd_doa.f"
+  fi
+  echo "-f dv/tb/hd_tb.f"
+} > "$filelist.$$"
+cmp -s "$filelist.$$" "$filelist" || mv "$filelist.$$" "$filelist"
+rm -f "$filelist.$$"
+
 read -r -a extra <<< "${PLUSARGS:-}"
 plusargs+=("${extra[@]}")
 log=$out/${test_name}_${simulator}_$seed.log
 
 if [ "$simulator" = verilator ]; then
   binary=$out/obj/Vtb
-  sources=$(grep -v '^[+-]' "$filelist"; cat dv/tb/hd_tb.f | grep -v '^[+-]')
-  # the stamp is taken before the build, so an edit made during the build still counts as newer
+  sources=$(cat rtl/hd_doa.f dv/tb/hd_tb.f | grep -v '^[+-]'; echo rtl/top/hd_doa_small.sv)
+  # the stamp is taken before the build, so an edit made during the build still counts as newer,
+  # and the lock keeps tests that start together from building the same model twice
   stamp=$out/obj/build.stamp
-  if [ ! -x "$binary" ] || [ ! -f "$stamp" ] ||
-    [ -n "$(find $sources dv/tb "$filelist" -newer "$stamp" 2>/dev/null | head -1)" ]; then
-    mkdir -p "$out/obj"
-    touch "$stamp.new"
-    verilator --binary --timing --assert -j "$(nproc)" --top-module tb -f "$filelist" \
-      --x-assign unique --x-initial unique --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-      "${cov_flags[@]}" -Mdir "$out/obj" -o Vtb > "$out/build.log" 2>&1 ||
-      { tail -40 "$out/build.log"; exit 1; }
-    mv "$stamp.new" "$stamp"
-  fi
+  mkdir -p "$out/obj"
+  (
+    flock 9
+    if [ ! -x "$binary" ] || [ ! -f "$stamp" ] ||
+      [ -n "$(find $sources rtl/hd_doa.f dv/tb "$filelist" -newer "$stamp" 2>/dev/null | head -1)" ]; then
+      touch "$stamp.new"
+      verilator --binary --timing --assert -j "${BUILD_JOBS:-$(nproc)}" --top-module tb -f "$filelist" \
+        --x-assign unique --x-initial unique --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+        "${cov_flags[@]}" -Mdir "$out/obj" -o Vtb > "$out/build.log" 2>&1 ||
+        { tail -40 "$out/build.log"; exit 1; }
+      mv "$stamp.new" "$stamp"
+    fi
+  ) 9> "$out/build.lock"
   [ "$coverage" = 1 ] && plusargs+=(+verilator+coverage+file+"$out/data/${test_name}_$seed.dat")
   status=0
   "$binary" +verilator+seed+"$seed" +verilator+rand+reset+2 +verilator+error+limit+1000 \
