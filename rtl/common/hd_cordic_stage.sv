@@ -7,7 +7,6 @@ module hd_cordic_stage #(
     input logic clk_i,
     input logic rst_ni,
     input logic clear_i,
-    input logic en_i,
 
     input logic valid_i,
     input logic vec_i,
@@ -66,7 +65,7 @@ module hd_cordic_stage #(
       dir_q <= 1'b0;
     end else if (clear_i) begin
       dir_q <= 1'b0;
-    end else if (en_i && valid_i && vec_i) begin
+    end else if (valid_i && vec_i) begin
       dir_q <= clockwise;
     end
   end
@@ -85,7 +84,7 @@ module hd_cordic_stage #(
       vec_o   <= 1'b0;
       ident_o <= 1'b0;
       tag_o   <= '0;
-    end else if (en_i) begin
+    end else begin
       valid_o <= valid_i;
       vec_o   <= vec_i;
       ident_o <= ident_i;
@@ -95,10 +94,8 @@ module hd_cordic_stage #(
 
   // element data
   always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      x_o <= x_next;
-      y_o <= y_next;
-    end
+    x_o <= x_next;
+    y_o <= y_next;
   end
 
 `ifndef SYNTHESIS

@@ -33,19 +33,10 @@ module hd_qr
   localparam int unsigned Procs = Cfg.QrProcs;
   localparam int unsigned ChW = $clog2(Cfg.NumCh + 1);
 
-  logic [Procs-1:0] block;
-  logic [Procs:0] stall;
-  logic [Procs-1:0] shadow_full;
   hd_qr_shadow_wr_t [Procs-1:0] shadow_wr;
   hd_qr_elem_t link[Procs+1];
   logic [QrW-1:0] link_floor[Procs+1];
-
-  // A processor that must wait for its shadow row stops itself and every processor upstream.
-  // Processors downstream keep running, because they may hold the rows that free the shadow.
-  assign stall[Procs] = 1'b0;
-  for (genvar k = 0; k < Procs; k++) begin : gen_stall
-    assign stall[k] = block[k] || stall[k+1];
-  end
+  logic [NumBanks-1:0] bank_reserved;
 
   // row intake
   logic accept;
@@ -55,6 +46,8 @@ module hd_qr
   logic frame_end;
   logic load_row;
   logic job_open_q;
+  logic bank_free;
+  logic next_bank_q;
   logic [KbW-1:0] in_kb;
   logic [ChW-1:0] in_ch;
   logic [ChW-1:0] row_count_q;
@@ -83,6 +76,7 @@ module hd_qr
   logic [ChW-1:0] feed_ident_q;
   logic feed_first_q;
   logic feed_last_q;
+  logic feed_bank_q;
   logic [QrW-1:0] feed_floor_q;
   logic [FrameW-1:0] feed_elem_q;
   logic [FrameW-1:0] feed_frame_q;
@@ -93,7 +87,10 @@ module hd_qr
   assign in_frame = (FrameW'(in_kb) + FrameW'(in_ch) > FrameW'(FrameMin))
       ? FrameW'(in_kb) + FrameW'(in_ch) : FrameW'(FrameMin);
   assign frame_end = (feed_elem_q == feed_frame_q - 1'b1);
-  assign row_ready_o = token_ready && (!feed_busy_q || (frame_end && !stall[0]));
+  // A job enters only with a shadow bank of its own, so the processors never wait for the output
+  // and the pipelines run without an enable.
+  assign bank_free = !bank_reserved[next_bank_q];
+  assign row_ready_o = token_ready && (!feed_busy_q || frame_end) && (job_open_q || bank_free);
   assign accept = row_valid_i && row_ready_o;
   assign load_row = accept && !faulty;
 
@@ -104,6 +101,7 @@ module hd_qr
     feed_elem.tag.first = feed_first_q;
     feed_elem.tag.last = feed_last_q;
     feed_elem.tag.kb = feed_kb_q;
+    feed_elem.tag.bank = feed_bank_q;
     feed_elem.tag.row_end = (feed_elem_q == FrameW'(feed_kb_q) + FrameW'(feed_ch_q) - 1'b1);
     if (feed_elem_q < FrameW'(feed_kb_q)) begin
       feed_elem.valid   = feed_busy_q;
@@ -130,6 +128,8 @@ module hd_qr
       feed_ident_q <= '0;
       feed_first_q <= 1'b0;
       feed_last_q  <= 1'b0;
+      feed_bank_q  <= 1'b0;
+      next_bank_q  <= 1'b0;
       feed_floor_q <= '0;
       feed_elem_q  <= '0;
       feed_frame_q <= '0;
@@ -141,6 +141,7 @@ module hd_qr
       feed_elem_q <= '0;
       row_count_q <= '0;
       job_open_q  <= 1'b0;
+      next_bank_q <= 1'b0;
     end else begin
       if (accept) begin
         job_open_q <= !row_last_i && !faulty;
@@ -158,7 +159,11 @@ module hd_qr
         feed_floor_q <= row_job_i.rank_floor;
         feed_elem_q  <= '0;
         feed_frame_q <= in_frame;
-      end else if (feed_busy_q && !stall[0]) begin
+        if (row_first_i) begin
+          feed_bank_q <= next_bank_q;
+          next_bank_q <= !next_bank_q;
+        end
+      end else if (feed_busy_q) begin
         if (frame_end) begin
           feed_busy_q <= 1'b0;
         end else begin
@@ -173,7 +178,7 @@ module hd_qr
       link[0] <= '0;
     end else if (clear_i) begin
       link[0] <= '0;
-    end else if (!stall[0]) begin
+    end else begin
       link[0] <= feed_elem;
     end
   end
@@ -186,18 +191,14 @@ module hd_qr
         .Cfg  (Cfg),
         .Index(k)
     ) u_proc (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .clear_i      (clear_i),
-        .stall_i      (stall[k]),
-        .stall_next_i (stall[k+1]),
-        .block_o      (block[k]),
-        .in_i         (link[k]),
-        .floor_i      (link_floor[k]),
-        .out_o        (link[k+1]),
-        .floor_o      (link_floor[k+1]),
-        .shadow_full_i(shadow_full[k]),
-        .shadow_o     (shadow_wr[k])
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .clear_i (clear_i),
+        .in_i    (link[k]),
+        .floor_i (link_floor[k]),
+        .out_o   (link[k+1]),
+        .floor_o (link_floor[k+1]),
+        .shadow_o(shadow_wr[k])
     );
   end
 
@@ -211,7 +212,9 @@ module hd_qr
       .rst_ni        (rst_ni),
       .clear_i       (clear_i),
       .shadow_i      (shadow_wr),
-      .full_o        (shadow_full),
+      .reserve_i     (load_row && row_first_i),
+      .reserve_bank_i(next_bank_q),
+      .reserved_o    (bank_reserved),
       .token_valid_i (accept && row_last_i),
       .token_ready_o (token_ready),
       .token_i       (row_job_i),
@@ -252,6 +255,16 @@ module hd_qr
   a_fault_one_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     accept && faulty |-> row_first_i && row_last_i);
+
+  a_reserve_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    load_row && row_first_i |-> bank_free);
+
+  a_feed_steps :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    feed_busy_q && !frame_end && !load_row |=> feed_elem_q == $past(
+      feed_elem_q
+  ) + 1'b1);
 
   a_frame_covers_row :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)

@@ -3,18 +3,21 @@ module hd_qr_cordic
   import hd_qr_pkg::*;
 #(
     parameter int unsigned TagW = 1,
-    parameter bit ExtCtrl = 1'b0
+    parameter bit ExtCtrl = 1'b0,
+    parameter int unsigned InFrac = 0,
+    parameter int unsigned OutFrac = 0,
+    localparam int unsigned InW = QrW + InFrac,
+    localparam int unsigned OutW = QrW + OutFrac
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic clear_i,
-    input logic en_i,
 
     input logic valid_i,
     input logic vec_i,
     input logic [TagW-1:0] tag_i,
-    input logic signed [QrW-1:0] x_i,
-    input logic signed [QrW-1:0] y_i,
+    input logic signed [InW-1:0] x_i,
+    input logic signed [InW-1:0] y_i,
 
     input logic ext_neg_i,
     input logic ext_ident_i,
@@ -27,14 +30,19 @@ module hd_qr_cordic
     output logic valid_o,
     output logic vec_o,
     output logic [TagW-1:0] tag_o,
-    output logic signed [QrW-1:0] x_o,
-    output logic signed [QrW-1:0] y_o
+    output logic signed [OutW-1:0] x_o,
+    output logic signed [OutW-1:0] y_o
 );
 
-  localparam int unsigned ProdW = CordicW + GainFrac + 2;
-  localparam int unsigned RoundShift = GainFrac + CordicFrac;
-  localparam logic signed [QrW-1:0] SatMax = {1'b0, {(QrW - 1) {1'b1}}};
-  localparam logic signed [QrW-1:0] SatMin = -SatMax;
+  // gain product, kept from GainKeep bits below the output LSB
+  localparam int unsigned SumFrac = OutFrac + GainKeep;
+  localparam int unsigned DropBits = CordicFrac + GainFrac - SumFrac;
+  localparam int unsigned SumW = CordicW + GainFrac - DropBits + 1;
+  localparam int unsigned Slices = (GainFrac + GainSliceW - 1) / GainSliceW;
+  localparam int unsigned SliceProdW = CordicW + GainSliceW + 1;
+  localparam logic signed [OutW-1:0] SatMax = {1'b0, {(OutW - 1) {1'b1}}};
+  localparam logic signed [OutW-1:0] SatMin = -SatMax;
+  localparam logic signed [SumW-1:0] RoundHalf = SumW'(1 << (GainKeep - 1));
 
   logic neg_q;
   logic ident_q;
@@ -59,7 +67,7 @@ module hd_qr_cordic
   always_comb begin
     if (vec_i) begin
       use_ident = zero_input;
-      use_neg   = !zero_input && x_i[QrW-1];
+      use_neg   = !zero_input && x_i[InW-1];
     end else if (ExtCtrl) begin
       use_ident = ext_ident_i;
       use_neg   = ext_neg_i;
@@ -69,8 +77,8 @@ module hd_qr_cordic
     end
   end
 
-  assign x_wide = CordicW'(x_i) <<< CordicFrac;
-  assign y_wide = CordicW'(y_i) <<< CordicFrac;
+  assign x_wide = CordicW'(x_i) <<< (CordicFrac - InFrac);
+  assign y_wide = CordicW'(y_i) <<< (CordicFrac - InFrac);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -79,7 +87,7 @@ module hd_qr_cordic
     end else if (clear_i) begin
       neg_q   <= 1'b0;
       ident_q <= 1'b0;
-    end else if (en_i && valid_i && vec_i) begin
+    end else if (valid_i && vec_i) begin
       neg_q   <= use_neg;
       ident_q <= use_ident;
     end
@@ -99,7 +107,7 @@ module hd_qr_cordic
       stage_vec[0]   <= 1'b0;
       stage_ident[0] <= 1'b0;
       stage_tag[0]   <= '0;
-    end else if (en_i) begin
+    end else begin
       stage_valid[0] <= valid_i;
       stage_vec[0]   <= vec_i;
       stage_ident[0] <= use_ident;
@@ -108,10 +116,8 @@ module hd_qr_cordic
   end
 
   always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      stage_x[0] <= use_neg ? -x_wide : x_wide;
-      stage_y[0] <= use_neg ? -y_wide : y_wide;
-    end
+    stage_x[0] <= use_neg ? -x_wide : x_wide;
+    stage_y[0] <= use_neg ? -y_wide : y_wide;
   end
 
   // micro-rotations
@@ -125,7 +131,6 @@ module hd_qr_cordic
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .clear_i  (clear_i),
-        .en_i     (en_i),
         .valid_i  (stage_valid[i]),
         .vec_i    (stage_vec[i]),
         .ident_i  (stage_ident[i]),
@@ -143,21 +148,12 @@ module hd_qr_cordic
     );
   end
 
-  // gain correction, partial products
-  localparam int unsigned SplitBits = (GainFrac + 1) / 2;
-  localparam int unsigned PartW = CordicW + GainFrac + 2 - SplitBits;
-  localparam logic signed [GainFrac+1-SplitBits:0] GainHigh = $signed(
-      {1'b0, GainInv[GainFrac:SplitBits]}
-  );
-  localparam logic signed [SplitBits:0] GainLow = $signed({1'b0, GainInv[SplitBits-1:0]});
-
+  // gain correction, one product per slice of the constant
   logic part_valid_q;
   logic part_vec_q;
   logic [TagW-1:0] part_tag_q;
-  logic signed [PartW-1:0] part_x_high_q;
-  logic signed [PartW-1:0] part_x_low_q;
-  logic signed [PartW-1:0] part_y_high_q;
-  logic signed [PartW-1:0] part_y_low_q;
+  logic signed [SumW-1:0] part_x_q[Slices];
+  logic signed [SumW-1:0] part_y_q[Slices];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -168,35 +164,59 @@ module hd_qr_cordic
       part_valid_q <= 1'b0;
       part_vec_q   <= 1'b0;
       part_tag_q   <= '0;
-    end else if (en_i) begin
+    end else begin
       part_valid_q <= stage_valid[CordicIters];
       part_vec_q   <= stage_vec[CordicIters];
       part_tag_q   <= stage_tag[CordicIters];
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (en_i) begin
+  for (genvar s = 0; s < Slices; s++) begin : gen_slice
+    localparam logic signed [GainSliceW:0] Slice = $signed(
+        {1'b0, GainInv[s*GainSliceW+:GainSliceW]}
+    );
+    localparam int unsigned SliceDrop = DropBits - s * GainSliceW;
+
+    logic signed [SliceProdW-1:0] prod_x;
+    logic signed [SliceProdW-1:0] prod_y;
+
+    assign prod_x = SliceProdW'(stage_x[CordicIters]) * SliceProdW'(Slice);
+    assign prod_y = SliceProdW'(stage_y[CordicIters]) * SliceProdW'(Slice);
+
+    // the identity rotation has no gain, so its element passes in the top slice unscaled
+    always_ff @(posedge clk_i) begin
       if (stage_ident[CordicIters]) begin
-        part_x_high_q <= PartW'(stage_x[CordicIters]) <<< (GainFrac - SplitBits);
-        part_y_high_q <= PartW'(stage_y[CordicIters]) <<< (GainFrac - SplitBits);
-        part_x_low_q  <= '0;
-        part_y_low_q  <= '0;
+        if (s == Slices - 1) begin
+          part_x_q[s] <= SumW'(stage_x[CordicIters] >>> (CordicFrac - SumFrac));
+          part_y_q[s] <= SumW'(stage_y[CordicIters] >>> (CordicFrac - SumFrac));
+        end else begin
+          part_x_q[s] <= '0;
+          part_y_q[s] <= '0;
+        end
       end else begin
-        part_x_high_q <= PartW'(stage_x[CordicIters]) * PartW'(GainHigh);
-        part_y_high_q <= PartW'(stage_y[CordicIters]) * PartW'(GainHigh);
-        part_x_low_q  <= PartW'(stage_x[CordicIters]) * PartW'(GainLow);
-        part_y_low_q  <= PartW'(stage_y[CordicIters]) * PartW'(GainLow);
+        part_x_q[s] <= SumW'(prod_x >>> SliceDrop);
+        part_y_q[s] <= SumW'(prod_y >>> SliceDrop);
       end
     end
   end
 
-  // gain correction, sum
+  // gain correction, sum with the rounding half
   logic gain_valid_q;
   logic gain_vec_q;
   logic [TagW-1:0] gain_tag_q;
-  logic signed [ProdW-1:0] gain_x_q;
-  logic signed [ProdW-1:0] gain_y_q;
+  logic signed [SumW-1:0] gain_x_q;
+  logic signed [SumW-1:0] gain_y_q;
+  logic signed [SumW-1:0] sum_x;
+  logic signed [SumW-1:0] sum_y;
+
+  always_comb begin
+    sum_x = RoundHalf;
+    sum_y = RoundHalf;
+    for (int s = 0; s < Slices; s++) begin
+      sum_x = sum_x + part_x_q[s];
+      sum_y = sum_y + part_y_q[s];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -207,7 +227,7 @@ module hd_qr_cordic
       gain_valid_q <= 1'b0;
       gain_vec_q   <= 1'b0;
       gain_tag_q   <= '0;
-    end else if (en_i) begin
+    end else begin
       gain_valid_q <= part_valid_q;
       gain_vec_q   <= part_vec_q;
       gain_tag_q   <= part_tag_q;
@@ -215,22 +235,20 @@ module hd_qr_cordic
   end
 
   always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      gain_x_q <= (ProdW'(part_x_high_q) <<< SplitBits) + ProdW'(part_x_low_q);
-      gain_y_q <= (ProdW'(part_y_high_q) <<< SplitBits) + ProdW'(part_y_low_q);
-    end
+    gain_x_q <= sum_x;
+    gain_y_q <= sum_y;
   end
 
-  // gain correction, round and saturate
-  function automatic logic signed [QrW-1:0] round_sat(logic signed [ProdW-1:0] value);
-    logic signed [ProdW-1:0] rounded;
-    rounded = (value + ProdW'(1 << (RoundShift - 1))) >>> RoundShift;
-    if (rounded > ProdW'(SatMax)) begin
+  // round and saturate
+  function automatic logic signed [OutW-1:0] saturate(logic signed [SumW-1:0] value);
+    logic signed [SumW-1:0] rounded;
+    rounded = value >>> GainKeep;
+    if (rounded > SumW'(SatMax)) begin
       return SatMax;
-    end else if (rounded < ProdW'(SatMin)) begin
+    end else if (rounded < SumW'(SatMin)) begin
       return SatMin;
     end
-    return QrW'(rounded);
+    return OutW'(rounded);
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -242,7 +260,7 @@ module hd_qr_cordic
       valid_o <= 1'b0;
       vec_o   <= 1'b0;
       tag_o   <= '0;
-    end else if (en_i) begin
+    end else begin
       valid_o <= gain_valid_q;
       vec_o   <= gain_vec_q;
       tag_o   <= gain_tag_q;
@@ -250,13 +268,18 @@ module hd_qr_cordic
   end
 
   always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      x_o <= round_sat(gain_x_q);
-      y_o <= round_sat(gain_y_q);
-    end
+    x_o <= saturate(gain_x_q);
+    y_o <= saturate(gain_y_q);
   end
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (DropBits >= (Slices - 1) * GainSliceW)
+    else $fatal(1, "gain slices would shift left");
+    assert (CordicFrac >= SumFrac && CordicFrac >= InFrac)
+    else $fatal(1, "cordic fraction too narrow");
+  end
+
   a_out_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> !$isunknown(
       {x_o, y_o, tag_o}

@@ -3,16 +3,23 @@ package hd_qr_pkg;
   import hd_pkg::*;
 
   // cordic word
-  localparam int unsigned CordicIters = 18;
+  localparam int unsigned CordicIters = 22;
   localparam int unsigned CordicGuard = 2;
-  // Six fraction bits keep the truncation of 18 micro-rotations well below the output LSB.
-  localparam int unsigned CordicFrac = 6;
+  localparam int unsigned CordicFrac = 10;
   localparam int unsigned CordicW = QrW + CordicGuard + CordicFrac;
   localparam int unsigned CordicLatency = CordicIters + 4;
 
-  // 1 / 1.6467602581 for 18 micro-rotations, in units of 2^-17
-  localparam int unsigned GainFrac = 17;
-  localparam logic [GainFrac:0] GainInv = 18'd79594;
+  // The phase rotation hands its result to the Givens rotation with extra fraction bits, so an
+  // element is rounded to the 20-bit word once per processor.
+  localparam int unsigned PhaseFrac = 4;
+
+  // 1 / 1.6467602581 in units of 2^-24, applied as three 8-bit slices
+  localparam int unsigned GainFrac = 24;
+  localparam int unsigned GainSliceW = 8;
+  localparam logic [GainFrac-1:0] GainInv = 24'd10188014;
+
+  // bits kept below the output LSB until the final rounding
+  localparam int unsigned GainKeep = 6;
 
   // A stored entry is read one cycle ahead of its pipeline and written back from the pipeline
   // output, so the same entry of the next row may enter no earlier than this.
@@ -24,12 +31,14 @@ package hd_qr_pkg;
   localparam int unsigned ColW = 5;
   localparam int unsigned KbW = 4;
   localparam int unsigned FrameW = 6;
+  localparam int unsigned NumBanks = 2;
 
   typedef struct packed {
     logic [ColW-1:0] col;
     logic first;
     logic last;
     logic row_end;
+    logic bank;
     logic [KbW-1:0] kb;
   } hd_qr_tag_t;
 
@@ -44,6 +53,7 @@ package hd_qr_pkg;
     logic start;
     logic write;
     logic done;
+    logic bank;
     logic row_ok;
     logic [ColW-1:0] index;
     logic [QrW-1:0] rdiag;

@@ -9,50 +9,45 @@ module hd_qr_proc
     input logic rst_ni,
     input logic clear_i,
 
-    input  logic stall_i,
-    input  logic stall_next_i,
-    output logic block_o,
-
     input hd_qr_elem_t in_i,
     input logic [QrW-1:0] floor_i,
 
     output hd_qr_elem_t out_o,
     output logic [QrW-1:0] floor_o,
 
-    input logic shadow_full_i,
     output hd_qr_shadow_wr_t shadow_o
 );
 
   localparam int unsigned Depth = Cfg.NumBasis - Index + Cfg.NumCh;
   localparam int unsigned TagW = $bits(hd_qr_tag_t);
   localparam int unsigned AddrW = $clog2(Depth);
+  localparam int unsigned WideW = QrW + PhaseFrac;
 
-  logic en;
   logic in_vec;
   logic [QrW-1:0] floor_p1_q;
   logic [QrW-1:0] floor_p2_q;
   logic [QrW-1:0] floor_wb_q;
 
-  assign en = !stall_i;
   assign in_vec = in_i.valid && (in_i.tag.col == ColW'(Index));
 
   // phase vectoring and rotation
   logic p1_valid;
   logic p1_vec;
   hd_qr_tag_t p1_tag;
-  logic signed [QrW-1:0] p1_x;
-  logic signed [QrW-1:0] p1_y;
+  logic signed [WideW-1:0] p1_x;
+  logic signed [WideW-1:0] p1_y;
 
   // the phase pipeline steers only itself, so its control outputs stay open
   /* verilator lint_off PINCONNECTEMPTY */
   hd_qr_cordic #(
       .TagW   (TagW),
-      .ExtCtrl(1'b0)
+      .ExtCtrl(1'b0),
+      .InFrac (0),
+      .OutFrac(PhaseFrac)
   ) u_phase (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (clear_i),
-      .en_i       (en),
       .valid_i    (in_i.valid),
       .vec_i      (in_vec),
       .tag_i      (in_i.tag),
@@ -79,7 +74,7 @@ module hd_qr_proc
       floor_p1_q <= '0;
     end else if (clear_i) begin
       floor_p1_q <= '0;
-    end else if (en && in_vec) begin
+    end else if (in_vec) begin
       floor_p1_q <= floor_i;
     end
   end
@@ -112,10 +107,10 @@ module hd_qr_proc
   logic e1_valid_q;
   logic e1_vec_q;
   hd_qr_tag_t e1_tag_q;
-  logic signed [QrW-1:0] e1_re_x_q;
-  logic signed [QrW-1:0] e1_re_y_q;
-  logic signed [QrW-1:0] e1_im_x_q;
-  logic signed [QrW-1:0] e1_im_y_q;
+  logic signed [WideW-1:0] e1_re_x_q;
+  logic signed [WideW-1:0] e1_re_y_q;
+  logic signed [WideW-1:0] e1_im_x_q;
+  logic signed [WideW-1:0] e1_im_y_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -128,7 +123,7 @@ module hd_qr_proc
       e1_vec_q   <= 1'b0;
       e1_tag_q   <= '0;
       floor_p2_q <= '0;
-    end else if (en) begin
+    end else begin
       e1_valid_q <= p1_valid;
       e1_vec_q   <= p1_vec;
       e1_tag_q   <= p1_tag;
@@ -139,12 +134,10 @@ module hd_qr_proc
   end
 
   always_ff @(posedge clk_i) begin
-    if (en) begin
-      e1_re_x_q <= read_re;
-      e1_re_y_q <= p1_x;
-      e1_im_x_q <= p1_vec ? '0 : read_im;
-      e1_im_y_q <= p1_vec ? '0 : p1_y;
-    end
+    e1_re_x_q <= WideW'(read_re) <<< PhaseFrac;
+    e1_re_y_q <= p1_x;
+    e1_im_x_q <= p1_vec ? '0 : WideW'(read_im) <<< PhaseFrac;
+    e1_im_y_q <= p1_vec ? '0 : p1_y;
   end
 
   // Givens rotation, real and imaginary parts
@@ -161,12 +154,13 @@ module hd_qr_proc
 
   hd_qr_cordic #(
       .TagW   (TagW),
-      .ExtCtrl(1'b0)
+      .ExtCtrl(1'b0),
+      .InFrac (PhaseFrac),
+      .OutFrac(0)
   ) u_givens_re (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (clear_i),
-      .en_i       (en),
       .valid_i    (e1_valid_q),
       .vec_i      (e1_vec_q),
       .tag_i      (e1_tag_q),
@@ -189,12 +183,13 @@ module hd_qr_proc
   /* verilator lint_off PINCONNECTEMPTY */
   hd_qr_cordic #(
       .TagW   (1),
-      .ExtCtrl(1'b1)
+      .ExtCtrl(1'b1),
+      .InFrac (PhaseFrac),
+      .OutFrac(0)
   ) u_givens_im (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (clear_i),
-      .en_i       (en),
       .valid_i    (e1_valid_q),
       .vec_i      (1'b0),
       .tag_i      (1'b0),
@@ -225,8 +220,8 @@ module hd_qr_proc
   assign write_index = AddrW'(write_addr);
   assign rdiag = re_x[QrW-1] ? '0 : re_x;
   assign rdiag_ok = (rdiag >= floor_p2_q);
-  assign wb_store = en && re_valid && !re_tag.last && (write_addr < ColW'(Depth));
-  assign wb_start = en && re_valid && re_vec && re_tag.last;
+  assign wb_store = re_valid && !re_tag.last && (write_addr < ColW'(Depth));
+  assign wb_start = re_valid && re_vec && re_tag.last;
 
   always_ff @(posedge clk_i) begin
     if (wb_store) begin
@@ -242,19 +237,18 @@ module hd_qr_proc
     end else if (clear_i) begin
       row_ok_q   <= 1'b0;
       floor_wb_q <= '0;
-    end else if (en && re_valid && re_vec) begin
+    end else if (re_valid && re_vec) begin
       row_ok_q   <= rdiag_ok;
       floor_wb_q <= floor_p2_q;
     end
   end
 
   // shadow row
-  assign block_o = shadow_full_i && re_valid && re_vec && re_tag.last;
-
   always_comb begin
     shadow_o.start  = wb_start;
-    shadow_o.write  = en && re_valid && re_tag.last && (re_tag.col >= ColW'(Cfg.NumBasis));
-    shadow_o.done   = en && re_valid && re_tag.last && re_tag.row_end;
+    shadow_o.write  = re_valid && re_tag.last && (re_tag.col >= ColW'(Cfg.NumBasis));
+    shadow_o.done   = re_valid && re_tag.last && re_tag.row_end;
+    shadow_o.bank   = re_tag.bank;
     shadow_o.row_ok = re_vec ? rdiag_ok : row_ok_q;
     shadow_o.index  = re_tag.col - ColW'(Cfg.NumBasis);
     shadow_o.rdiag  = rdiag;
@@ -277,18 +271,14 @@ module hd_qr_proc
     end else if (clear_i) begin
       out_valid_q <= 1'b0;
       out_tag_q   <= '0;
-    end else if (!stall_next_i) begin
-      out_valid_q <= en && forward;
-      if (en) begin
-        out_tag_q <= re_tag;
-      end
+    end else begin
+      out_valid_q <= forward;
+      out_tag_q   <= re_tag;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (!stall_next_i && en) begin
-      out_value_q <= '{re: re_y, im: im_y};
-    end
+    out_value_q <= '{re: re_y, im: im_y};
   end
 
   assign out_o   = '{valid: out_valid_q, tag: out_tag_q, value: out_value_q};
@@ -304,7 +294,7 @@ module hd_qr_proc
       pending_q <= '0;
     end else if (clear_i) begin
       pending_q <= '0;
-    end else if (en) begin
+    end else begin
       if (re_valid && (write_addr < ColW'(Depth))) begin
         pending_q[write_index] <= 1'b0;
       end
@@ -316,7 +306,7 @@ module hd_qr_proc
 
   a_recurrence :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    en && p1_valid && !p1_tag.first && (read_addr < ColW'(Depth)) |-> !pending_q[read_index]);
+    p1_valid && !p1_tag.first && (read_addr < ColW'(Depth)) |-> !pending_q[read_index]);
 
   a_col_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
@@ -326,9 +316,11 @@ module hd_qr_proc
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     out_o.valid |-> out_o.tag.col > ColW'(Index));
 
-  a_shadow_free :
+  a_forward :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    re_valid && re_tag.last && !re_vec |-> !shadow_full_i);
+    forward |=> out_o.valid && (out_o.tag == $past(
+      re_tag
+  )));
 `endif
 
 endmodule

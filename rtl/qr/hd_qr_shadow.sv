@@ -10,7 +10,10 @@ module hd_qr_shadow
     input logic clear_i,
 
     input hd_qr_shadow_wr_t [Cfg.QrProcs-1:0] shadow_i,
-    output logic [Cfg.QrProcs-1:0] full_o,
+
+    input logic reserve_i,
+    input logic reserve_bank_i,
+    output logic [NumBanks-1:0] reserved_o,
 
     input logic token_valid_i,
     output logic token_ready_o,
@@ -40,42 +43,65 @@ module hd_qr_shadow
     RankReady
   } rank_step_e;
 
-  // shadow rows
-  logic [Procs-1:0] full_q;
-  logic [Procs-1:0] ok_q;
-  logic [QrW-1:0] rdiag_q[Procs];
-  hd_cplx20_t [Cfg.NumCh-1:0] row_q[Procs];
+  // shadow rows, one bank per job in flight
+  logic [Procs-1:0] full_q[NumBanks];
+  logic [Procs-1:0] ok_q[NumBanks];
+  logic [QrW-1:0] rdiag_q[NumBanks][Procs];
+  hd_cplx20_t [Cfg.NumCh-1:0] row_q[NumBanks][Procs];
+  logic [NumBanks-1:0] reserved_q;
   logic pop;
+  logic release_bank;
   logic [PtrW-1:0] ptr_q;
+  logic bank_q;
 
-  for (genvar k = 0; k < Procs; k++) begin : gen_row
+  for (genvar b = 0; b < NumBanks; b++) begin : gen_bank
+    for (genvar k = 0; k < Procs; k++) begin : gen_row
+      logic selected;
+
+      assign selected = (shadow_i[k].bank == 1'(b));
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          full_q[b][k]  <= 1'b0;
+          ok_q[b][k]    <= 1'b0;
+          rdiag_q[b][k] <= '0;
+          row_q[b][k]   <= '0;
+        end else if (clear_i) begin
+          full_q[b][k] <= 1'b0;
+        end else begin
+          if (selected && shadow_i[k].start) begin
+            ok_q[b][k]    <= shadow_i[k].row_ok;
+            rdiag_q[b][k] <= shadow_i[k].rdiag;
+            row_q[b][k]   <= '0;
+          end
+          if (selected && shadow_i[k].write && shadow_i[k].row_ok
+              && (shadow_i[k].index < ColW'(Cfg.NumCh))) begin
+            row_q[b][k][shadow_i[k].index] <= shadow_i[k].value;
+          end
+          if (selected && shadow_i[k].done) begin
+            full_q[b][k] <= 1'b1;
+          end else if (pop && (bank_q == 1'(b)) && (ptr_q == PtrW'(k))) begin
+            full_q[b][k] <= 1'b0;
+          end
+        end
+      end
+    end
+
+    // a bank is held from the first row of its job until the last row of Q^H leaves
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        full_q[k]  <= 1'b0;
-        ok_q[k]    <= 1'b0;
-        rdiag_q[k] <= '0;
-        row_q[k]   <= '0;
+        reserved_q[b] <= 1'b0;
       end else if (clear_i) begin
-        full_q[k] <= 1'b0;
-      end else begin
-        if (shadow_i[k].start) begin
-          ok_q[k]    <= shadow_i[k].row_ok;
-          rdiag_q[k] <= shadow_i[k].rdiag;
-          row_q[k]   <= '0;
-        end
-        if (shadow_i[k].write && shadow_i[k].row_ok && (shadow_i[k].index < ColW'(Cfg.NumCh))) begin
-          row_q[k][shadow_i[k].index] <= shadow_i[k].value;
-        end
-        if (shadow_i[k].done) begin
-          full_q[k] <= 1'b1;
-        end else if (pop && (ptr_q == PtrW'(k))) begin
-          full_q[k] <= 1'b0;
-        end
+        reserved_q[b] <= 1'b0;
+      end else if (reserve_i && (reserve_bank_i == 1'(b))) begin
+        reserved_q[b] <= 1'b1;
+      end else if (release_bank && (bank_q == 1'(b))) begin
+        reserved_q[b] <= 1'b0;
       end
     end
   end
 
-  assign full_o = full_q;
+  assign reserved_o = reserved_q;
 
   // job tokens in order
   logic head_valid;
@@ -121,20 +147,26 @@ module hd_qr_shadow
   end
 
   assign is_last = ({1'b0, ptr_q} == head_kb - 1'b1);
-  assign row_ready = full_q[ptr_q];
+  assign row_ready = full_q[bank_q][ptr_q];
   assign source_valid = head_valid
       && (head_fault || (row_ready && (!is_last || (step_q == RankReady))));
   assign load = source_valid && (!out_valid_q || qh_ready_i);
   assign pop = load && !head_fault;
   assign head_pop = load && (head_fault || is_last);
+  assign release_bank = head_pop && !head_fault;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ptr_q <= '0;
+      ptr_q  <= '0;
+      bank_q <= 1'b0;
     end else if (clear_i) begin
-      ptr_q <= '0;
+      ptr_q  <= '0;
+      bank_q <= 1'b0;
     end else if (head_pop) begin
       ptr_q <= '0;
+      if (release_bank) begin
+        bank_q <= !bank_q;
+      end
     end else if (load) begin
       ptr_q <= ptr_q + 1'b1;
     end
@@ -152,7 +184,7 @@ module hd_qr_shadow
   logic [15:0] rank_frac_q;
   logic [QrW-1:0] rank_floor_q;
 
-  assign head_rdiag = rdiag_q[ptr_q];
+  assign head_rdiag = rdiag_q[bank_q][ptr_q];
   assign threshold  = QrW'(((QrW + 16)'(rank_frac_q) * (QrW + 16)'(max_final_q)) >> 16);
 
   always_comb begin
@@ -237,9 +269,9 @@ module hd_qr_shadow
         qh_rdiag_o     <= '0;
         qh_row_valid_o <= 1'b0;
       end else begin
-        qh_row_o       <= row_q[ptr_q];
+        qh_row_o       <= row_q[bank_q][ptr_q];
         qh_rdiag_o     <= head_rdiag;
-        qh_row_valid_o <= ok_q[ptr_q];
+        qh_row_valid_o <= ok_q[bank_q][ptr_q];
         if (is_last) begin
           qh_job_o.rank     <= rank;
           qh_job_o.low_rank <= ((PtrW + 1)'(rank) < head_kb);
@@ -273,10 +305,36 @@ module hd_qr_shadow
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     token_valid_i |-> token_ready_o);
 
+  a_reserve_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    reserve_i |-> !reserved_q[reserve_bank_i]);
+
+  a_drain_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    pop |-> reserved_q[bank_q] && full_q[bank_q][ptr_q]);
+
+  // every shadow row receives each Q^H entry of its row exactly once before it is marked full
   for (genvar k = 0; k < Procs; k++) begin : gen_check
+    logic [ColW:0] written_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        written_q <= '0;
+      end else if (shadow_i[k].start) begin
+        written_q <= '0;
+      end else if (shadow_i[k].write) begin
+        written_q <= written_q + 1'b1;
+      end
+    end
+
     a_no_overwrite :
     assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-      shadow_i[k].start || shadow_i[k].write || shadow_i[k].done |-> !full_q[k]);
+      shadow_i[k].start || shadow_i[k].write || shadow_i[k].done
+      |-> !full_q[shadow_i[k].bank][k] && reserved_q[shadow_i[k].bank]);
+
+    a_row_complete :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+      shadow_i[k].done |-> shadow_i[k].write && (written_q == (ColW + 1)'(shadow_i[k].index)));
   end
 `endif
 

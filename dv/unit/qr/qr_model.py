@@ -52,6 +52,66 @@ def givens_qr(basis):
     return stored[:, :num_basis].diagonal().real.copy(), stored[:, num_basis:].copy(), exact
 
 
+def round_word(values, extra=0):
+    limit = 2**19 - 1
+    step = 2.0**-extra
+    return (np.clip(np.round(values.real / step) * step, -limit, limit)
+            + 1j * np.clip(np.round(values.imag / step) * step, -limit, limit))
+
+
+def givens_qr_rounded(basis, extra=0):
+    """Givens QR with exact angles and every stored or passed element rounded to the word.
+
+    With no extra fraction bits this is the best a 20-bit array can do, and the unit test reports
+    the design against it.
+    """
+    num_ch, num_basis = basis.shape
+    stored = np.zeros((num_basis, num_basis + num_ch), dtype=complex)
+    for i in range(num_ch):
+        row = np.concatenate([basis[i].astype(complex), np.zeros(num_ch, dtype=complex)])
+        row[num_basis + i] = IDENTITY_SCALE
+        for k in range(num_basis):
+            if row[k] != 0:
+                row[k:] *= np.conj(row[k]) / abs(row[k])
+            head = row[k].real
+            r_kk = stored[k, k].real
+            norm = np.hypot(r_kk, head)
+            if norm == 0:
+                continue
+            c, s = r_kk / norm, head / norm
+            stored[k, k:], row[k:] = (round_word(c * stored[k, k:] + s * row[k:], extra),
+                                      round_word(-s * stored[k, k:] + c * row[k:], extra))
+            row[k] = 0.0
+    return stored[:, :num_basis].diagonal().real.copy(), stored[:, num_basis:].copy()
+
+
+class ErrorFigures:
+    """Error of Q^H parts and r_kk against the floating-point QR, as the testbench groups them."""
+
+    def __init__(self):
+        self.parts = {True: [], False: []}
+        self.rdiag = []
+
+    def add(self, rdiag, qh, ref_rdiag, ref_qh, num_ch):
+        for k, expected in enumerate(ref_rdiag):
+            self.rdiag.append(rdiag[k] - expected)
+            if expected < 64 or expected < RANK_FLOOR:
+                continue
+            diff = qh[k, :num_ch] - ref_qh[k, :num_ch]
+            self.parts[expected >= 4096].extend(np.concatenate([diff.real, diff.imag]))
+
+    def report(self, label):
+        for strong in (True, False):
+            parts = np.asarray(self.parts[strong])
+            if parts.size:
+                print(f"qr_model: {label}, rows with r_kk {'at least' if strong else 'below'} "
+                      f"4096: Q^H error rms {np.sqrt(np.mean(parts**2)):.2f}, "
+                      f"max {np.abs(parts).max():.1f} LSB over {parts.size} parts")
+        rdiag = np.asarray(self.rdiag)
+        print(f"qr_model: {label}, r_kk error rms {np.sqrt(np.mean(rdiag**2)):.2f}, "
+              f"max {np.abs(rdiag).max():.2f} over {rdiag.size} rows")
+
+
 def numpy_reference(basis):
     """Q^H from numpy.linalg.qr with the phase of every row fixed so that r_kk >= 0."""
     q, r = np.linalg.qr(basis.astype(complex))
@@ -110,6 +170,43 @@ def single_source(num_ch, num_basis, rng, worst_phase):
     return np.round(scaled.real) + 1j * np.round(scaled.imag)
 
 
+def steering(num_ch, angle):
+    return np.exp(1j * np.pi * np.sin(angle) * np.arange(num_ch))
+
+
+def scene_basis(num_ch, num_basis, sources, snr_db, rng, snapshots=32):
+    """Basis as the covariance unit forms it: first Kb columns of the forward-backward average."""
+    angles = rng.uniform(-1.0, 1.0, sources)
+    steer = np.stack([steering(num_ch, a) for a in angles], axis=1)
+    power = 10.0 ** (np.asarray(snr_db) / 10.0)
+    signal = (rng.standard_normal((sources, snapshots))
+              + 1j * rng.standard_normal((sources, snapshots))) * np.sqrt(power / 2)[:, None]
+    noise = (rng.standard_normal((num_ch, snapshots))
+             + 1j * rng.standard_normal((num_ch, snapshots))) * np.sqrt(0.5)
+    data = steer @ signal + noise
+    cov = data @ data.conj().T / snapshots
+    flip = np.eye(num_ch)[::-1]
+    cov = (cov + flip @ cov.conj() @ flip) / 2
+    return quantize(cov[:, :num_basis], rng)
+
+
+def exact_rank_basis(num_ch, num_basis, rank, rng):
+    """Full-scale basis whose last columns are exact Gaussian-integer sums of the first ones."""
+    basis = np.zeros((num_ch, num_basis), dtype=complex)
+    independent = random_basis(num_ch, rank, rng)
+    peak = max(np.abs(independent.real).max(), np.abs(independent.imag).max())
+    independent = np.round(independent * (2**14 / peak))
+    basis[:, :rank] = independent
+    units = (1, -1, 1j, -1j)
+    for k in range(rank, num_basis):
+        first, second = rng.choice(rank, 2) if rank > 1 else (0, 0)
+        basis[:, k] = (units[rng.integers(4)] * independent[:, first]
+                       + units[rng.integers(4)] * independent[:, second] * (rank > 1))
+    while max(np.abs(basis.real).max(), np.abs(basis.imag).max()) < 2**15:
+        basis *= 2
+    return basis
+
+
 class Case:
     def __init__(self, name, basis, fault=0, back_to_back=False, gaps=True):
         self.name = name
@@ -154,6 +251,12 @@ def make_cases(cfg, rng):
     basis[:, num_basis - 1] = np.round(small.real) + 1j * np.round(small.imag)
     cases.append(Case("small_column", basis))
 
+    # bases of exact rank below Kb at full scale
+    for rank in range(1, num_basis):
+        for index in range(3):
+            cases.append(Case(f"exact_rank{rank}_{index}",
+                              exact_rank_basis(num_ch, num_basis, rank, rng)))
+
     # jobs that pass as one beat
     cases.append(Case("fault", np.zeros((num_ch, num_basis), dtype=complex), fault=FAULT_SNAP_CRC))
     cases.append(Case("fault_after", random_basis(num_ch, num_basis, rng)))
@@ -162,6 +265,19 @@ def make_cases(cfg, rng):
     for n in sorted({num_ch, 8}):
         cases.append(Case(f"full_scale_worst_n{n}", single_source(n, num_basis, rng, True)))
         cases.append(Case(f"full_scale_n{n}", single_source(n, num_basis, rng, False)))
+
+    # scenes of 1 to 4 sources at 10 to 30 dB, Kb from the source count up, no input gaps
+    max_sources = min(4, num_basis)
+    scenes = [(1, 30.0, num_basis)]
+    while len(scenes) < 48:
+        sources = int(rng.integers(1, max_sources + 1))
+        kb = int(rng.integers(sources, num_basis + 1))
+        scenes.append((sources, float(rng.uniform(10.0, 30.0)), kb))
+    for index, (sources, snr, kb) in enumerate(scenes):
+        snr_db = rng.uniform(10.0, 30.0, sources)
+        snr_db[0] = snr
+        cases.append(Case(f"scene_{index}_s{sources}_kb{kb}",
+                          scene_basis(num_ch, kb, sources, snr_db, rng), gaps=False))
 
     # back to back at the largest size, no gaps and no back-pressure
     for index in range(8):
@@ -182,6 +298,9 @@ def main():
     cases = make_cases(cfg, rng)
 
     lines = []
+    figures = {"exact angles, 20-bit words": ErrorFigures(),
+               "exact angles, 22-bit words": ErrorFigures(),
+               "exact result rounded to 20 bits": ErrorFigures()}
     for tag, case in enumerate(cases):
         num_ch, num_basis = case.basis.shape
         rdiag, qh, exact = givens_qr(case.basis)
@@ -193,6 +312,13 @@ def main():
             ref_diag, ref_qh = numpy_reference(case.basis)
             assert np.allclose(ref_diag, rdiag, rtol=1e-9, atol=1e-6), case.name
             assert np.allclose(ref_qh, qh, rtol=1e-9, atol=1e-6), case.name
+        if case.name.startswith("scene"):
+            for label, extra in (("exact angles, 20-bit words", 0),
+                                 ("exact angles, 22-bit words", 2)):
+                word_rdiag, word_qh = givens_qr_rounded(case.basis, extra)
+                figures[label].add(word_rdiag, word_qh, rdiag, qh, num_ch)
+            figures["exact result rounded to 20 bits"].add(np.round(rdiag), round_word(qh),
+                                                           rdiag, qh, num_ch)
 
         lines.append(f"job {tag} {num_ch} {num_basis} {RANK_FLOOR} {RANK_FRAC} {case.fault} "
                      f"{int(case.back_to_back)} {int(case.gaps)} {int(clear)} {rank} "
@@ -208,6 +334,8 @@ def main():
     with open(args.out, "w", encoding="ascii") as handle:
         handle.write("\n".join(lines) + "\n")
     print(f"qr_model: {len(cases)} cases for the {args.build} build")
+    for label, item in figures.items():
+        item.report(label)
 
 
 if __name__ == "__main__":

@@ -122,14 +122,25 @@ module tb_qr;
   bit done = 1'b0;
   real worst_qh = 0.0;
   real worst_rdiag = 0.0;
+
+  // error figures over the scene cases, and the largest r_kk of an exactly dependent column
+  localparam real ResidueRdiag = 0.5;
+  real scene_sum[2] = '{0.0, 0.0};
+  real scene_max[2] = '{0.0, 0.0};
+  int unsigned scene_count[2] = '{0, 0};
+  real scene_rdiag_sum = 0.0;
+  real scene_rdiag_max = 0.0;
+  int unsigned scene_rdiag_count = 0;
+  int unsigned worst_residue = 0;
+  int unsigned residue_rows = 0;
   int unsigned seed;
 
-  longint unsigned stall_cycles = 0;
+  longint unsigned held_cycles = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
   always @(posedge clk) begin
-    if (rst_n && dut.stall[0]) stall_cycles <= stall_cycles + 1;
+    if (rst_n && row_valid && !row_ready) held_cycles <= held_cycles + 1;
   end
 
   // case file
@@ -321,12 +332,30 @@ module tb_qr;
     end
   endtask
 
+  task automatic scene_entry(int unsigned group, real error);
+    scene_sum[group] += error * error;
+    scene_count[group]++;
+    if (abs_real(error) > scene_max[group]) scene_max[group] = abs_real(error);
+  endtask
+
   task automatic check_row(qr_case item, int unsigned k, qr_beat beat);
     real expected;
     real error;
     real limit;
+    bit  scene;
+    bit  kept;
+    scene = (item.name.substr(0, 4) == "scene");
     expected = item.rdiag[k];
+    if (expected < ResidueRdiag) begin
+      residue_rows++;
+      if (beat.rdiag > worst_residue) worst_residue = beat.rdiag;
+    end
     error = abs_real(real'(beat.rdiag) - expected);
+    if (scene) begin
+      scene_rdiag_sum += error * error;
+      scene_rdiag_count++;
+      if (error > scene_rdiag_max) scene_rdiag_max = error;
+    end
     limit = RdiagAbsTolerance + RdiagRelTolerance * expected;
     if (error > limit) begin
       fail(item, $sformatf("row %0d r_kk %0d, expected %.1f", k, beat.rdiag, expected));
@@ -334,15 +363,25 @@ module tb_qr;
     if (expected >= QhToleranceRdiag && (error / expected > worst_rdiag)) begin
       worst_rdiag = error / expected;
     end
-    if (beat.row_valid != item.kept[k]) begin
-      fail(item, $sformatf("row %0d valid %0d, expected %0d", k, beat.row_valid, item.kept[k]));
+    // a row whose r_kk lies within the r_kk tolerance of the floor may go either way
+    kept = item.kept[k];
+    if (abs_real(expected - real'(item.floor)) <= limit) begin
+      kept = beat.row_valid;
+    end else if (beat.row_valid != kept) begin
+      fail(item, $sformatf("row %0d valid %0d, expected %0d", k, beat.row_valid, kept));
     end
     for (int n = 0; n < NumCh; n++) begin
-      if (n >= item.num_ch || !item.kept[k]) begin
+      if (n >= item.num_ch || !kept) begin
         if (beat.row[n] != '0) fail(item, $sformatf("row %0d entry %0d not zero", k, n));
         continue;
       end
       if (expected < QhCheckedRdiag) continue;
+      if (scene) begin
+        scene_entry(expected < QhToleranceRdiag,
+                    real'(beat.row[n].re) - item.qh_re[k*item.num_ch+n]);
+        scene_entry(expected < QhToleranceRdiag,
+                    real'(beat.row[n].im) - item.qh_im[k*item.num_ch+n]);
+      end
       error = abs_real(real'(beat.row[n].re) - item.qh_re[k*item.num_ch+n]);
       if (abs_real(real'(beat.row[n].im) - item.qh_im[k*item.num_ch+n]) > error) begin
         error = abs_real(real'(beat.row[n].im) - item.qh_im[k*item.num_ch+n]);
@@ -406,10 +445,22 @@ module tb_qr;
       check_all();
     join
     report_interval();
-    $display("tb_qr: %0d cases, %0d rows, %0d cycles with the array stalled", cases.size(),
-             checked_rows, stall_cycles);
+    $display("tb_qr: %0d cases, %0d rows, %0d cycles with a basis row held at the input",
+             cases.size(), checked_rows, held_cycles);
     $display("tb_qr: worst Q^H error %.1f LSB of 2^17 (%.2e of full scale), worst r_kk error %.2e",
              worst_qh, worst_qh / 131072.0, worst_rdiag);
+    for (int group = 0; group < 2; group++) begin
+      $display(
+          "tb_qr: scenes, rows with r_kk %s 4096: Q^H error rms %.2f, max %.1f LSB over %0d parts",
+          (group == 0) ? "at least" : "below",
+          $sqrt(scene_sum[group] / ((scene_count[group] == 0) ? 1 : scene_count[group])),
+          scene_max[group], scene_count[group]);
+    end
+    $display("tb_qr: scenes, r_kk error rms %.2f, max %.2f over %0d rows",
+             $sqrt(scene_rdiag_sum / ((scene_rdiag_count == 0) ? 1 : scene_rdiag_count)),
+             scene_rdiag_max, scene_rdiag_count);
+    $display("tb_qr: largest r_kk of an exactly dependent column %0d over %0d rows", worst_residue,
+             residue_rows);
     if (errors == 0) begin
       $display("tb_qr: PASS");
     end else begin
