@@ -45,23 +45,23 @@ Ports
 
 All ports are synchronous to ``clk_i``.
 
-=====================  ===========  ======================  ============================================
-Port                   Direction    Type                    Description
-=====================  ===========  ======================  ============================================
-``clk_i``              in           1                       Clock, 450 MHz in the reference flow
-``rst_ni``             in           1                       Asynchronous reset, active low
-``apb_req_i``          in           ``hd_apb_req_t``        APB4 subordinate request, 12-bit address
-``apb_rsp_o``          out          ``hd_apb_rsp_t``        APB4 subordinate response
-``axi_req_o``          out          ``axi_req_t``           AXI4 manager request, 40-bit address, 4-bit ID
-``axi_rsp_i``          in           ``axi_rsp_t``           AXI4 manager response
-``alive_strobe_i``     in           4                       Alive strobe of each monitored source
-``alive_count_i``      in           4 x 8                   Alive counter of each monitored source
-``own_alive_count_o``  out          8                       The engine's own alive counter
-``own_alive_strobe_o`` out          1                       High for one cycle when the own counter steps
-``fault_pair_o``       out          2                       Dual-rail fault pair
-``irq_done_o``         out          1                       Done interrupt, level
-``irq_error_o``        out          1                       Error interrupt, level
-=====================  ===========  ======================  ============================================
+======================  ===========  ======================  ============================================
+Port                    Direction    Type                    Description
+======================  ===========  ======================  ============================================
+``clk_i``               in           1                       Clock, 450 MHz in the reference flow
+``rst_ni``              in           1                       Asynchronous reset, active low
+``apb_req_i``           in           ``hd_apb_req_t``        APB4 subordinate request, 12-bit address
+``apb_rsp_o``           out          ``hd_apb_rsp_t``        APB4 subordinate response
+``axi_req_o``           out          ``axi_req_t``           AXI4 manager request, 40-bit address, 4-bit ID
+``axi_rsp_i``           in           ``axi_rsp_t``           AXI4 manager response
+``alive_strobe_i``      in           4                       Alive strobe of each monitored source
+``alive_count_i``       in           4 x 8                   Alive counter of each monitored source
+``own_alive_count_o``   out          8                       The engine's own alive counter
+``own_alive_strobe_o``  out          1                       High for one cycle when the own counter steps
+``fault_pair_o``        out          2                       Dual-rail fault pair
+``irq_done_o``          out          1                       Done interrupt, level
+``irq_error_o``         out          1                       Error interrupt, level
+======================  ===========  ======================  ============================================
 
 ``axi_req_t`` and ``axi_rsp_t`` are ``hd_axi256_req_t`` and ``hd_axi256_rsp_t``
 in the large build and the 128-bit variants in the small build. The engine
@@ -221,6 +221,7 @@ Offset   Name             Access  Reset         Fields
 0x024    WATCHDOG         RW      10000         [23:0] stage watchdog bound in cycles
 0x028    RETRY            RW      3             [3:0] record write retries
 0x02C    SKIP_LIMIT       RW      10            [7:0] skip count limit
+0x030    PROG_ERROR       RW1C    0             Refused writes, see register writes during operation
 0x040    BANK_STATUS      RO      0             Bits [2b+1:2b] state of bank b: 0 INVALID, 1 LOADING, 2 VALID
 0x044    CB_ADDR_LO       RW      0             Codebook load object address, bits 31:0 (bits below the bus width read 0)
 0x048    CB_ADDR_HI       RW      0             [7:0] address bits 39:32
@@ -232,6 +233,48 @@ and no codebook load is queued or running. CB_CMD with START is refused while
 BUSY or for a bank at or above the build's bank count. A job that names the
 bank of a queued or running load is poisoned with the bank-invalid code,
 whatever BANK_STATUS shows in that cycle.
+
+PROG_ERROR records writes that were refused because they met running state.
+Each bit is set in the cycle after the refused write, and every such write
+also raises the programming error source.
+
+=====  ====================================================================
+Bit    Refused write
+=====  ====================================================================
+[3:0]  RING_SIZE, DESC_CONS or REC_COUNTER of ring r (bit r)
+[4]    CB_CMD with START while a load is queued or running
+[5]    A self-test setup register while a self-test is pending or busy
+[6]    A calibration coefficient of a set that an admitted job uses
+=====  ====================================================================
+
+Self-test
+~~~~~~~~~
+
+=======  ===============  ======  ========  ==============================================================
+Offset   Name             Access  Reset     Fields
+=======  ===============  ======  ========  ==============================================================
+0x060    ST_CTRL          RW      0         [0] ENABLE of the timer. [1] TRIGGER and [2] CANCEL: write 1, read 0
+0x064    ST_INTERVAL      RW      6DDD0     Timer interval in cycles (0 refused), 450,000 at reset
+0x068    ST_ADDR_LO       RW      0         Snapshot object address, bits 31:0
+0x06C    ST_ADDR_HI       RW      0         [7:0] address bits 39:32
+0x070    ST_SHAPE         RW      0         [7:0] N, [15:8] Kb, [23:16] K, [31:24] S
+0x074    ST_SHAPE2        RW      0         [7:0] L, [15:8] V, [23:16] bank, [31:24] flags
+0x078    ST_CODEBOOK      RW      0         [15:0] cw_count, [31:16] thr_frac
+0x07C    ST_EXP_SIG       RW      0         Expected signature
+0x080    ST_LAST_SIG      RO      0         Signature of the last self-test that ran
+0x084    ST_STATUS        RO      0         [0] PENDING, [1] BUSY, [3:2] last outcome, [15:8] fault code of the last skip
+0x088    ST_PASS          RW      0         Self-tests whose signature matched
+0x08C    ST_MISMATCH      RW      0         Self-tests whose signature differed
+0x090    ST_SKIP          RW      0         Self-tests that were poisoned
+0x094    ST_OVERRUN       RW      0         Expiries and triggers that met a pending or busy self-test
+=======  ===============  ======  ========  ==============================================================
+
+The setup registers are ST_ADDR_LO to ST_EXP_SIG. Their fields have the
+meaning and limits of the descriptor fields of the same name. The last outcome
+in ST_STATUS is 0 (none yet), 1 (pass), 2 (mismatch) or 3 (skipped). The four
+counts saturate at FFFFFFFF, and a write of any value clears a count. An event
+in the same cycle as that write is counted after the clear, so the count
+reads 1. Writes to the self-test block ignore ``pstrb``.
 
 Streams
 ~~~~~~~
@@ -266,24 +309,27 @@ Offset   Name             Access  Reset   Fields
 +0x00    RING_CTRL        RW      0       [0] ENABLE, [6:4] PRIORITY (7 highest). Setting ENABLE clears STOPPED
 +0x04    DESC_BASE_LO     RW      0       Descriptor ring address, bits 31:6 (bits 5:0 read 0)
 +0x08    DESC_BASE_HI     RW      0       [7:0] address bits 39:32
-+0x0C    RING_SIZE        RW      4       [3:0] log2 of the entry count, 1 to 15. Written only while disabled
++0x0C    RING_SIZE        RW      4       [3:0] log2 of the entry count, 1 to 15. Written only while disabled and idle
 +0x10    DESC_PROD        RW      0       [15:0] producer index
-+0x14    DESC_CONS        RW      0       [15:0] index of the next descriptor to admit. Written only while disabled
++0x14    DESC_CONS        RW      0       [15:0] index of the next descriptor to admit. Written only while disabled and idle
 +0x18    CPL_BASE_LO      RW      0       Completion ring address, bits 31:6 (bits 5:0 read 0)
 +0x1C    CPL_BASE_HI      RW      0       [7:0] address bits 39:32
 +0x20    CPL_HOST_CONS    RW      0       [15:0] the host's consumer index of the completion ring
 +0x24    CPL_PROD         RO      0       [15:0] completion index
 +0x28    REC_DATA_ID      RW      0       Data ID of the ring's records
-+0x2C    REC_COUNTER      RW      0       [15:0] counter of the ring's next record. Written only while disabled
++0x2C    REC_COUNTER      RW      0       [15:0] counter of the ring's next record. Written only while disabled and idle
 +0x30    RING_STATUS      RO      4       [0] ENABLE, [1] STOPPED, [2] IDLE, [7:4] prefetched descriptors
 =======  ===============  ======  ======  =====================================================================
 
 Indices run modulo 2^16. Descriptor i is read from ``DESC_BASE + 64 * (i mod
 size)`` and its record is written to ``CPL_BASE + 64 * (i mod size)`` with
 ring index i, where size is ``2^RING_SIZE`` for both rings. A write to
-DESC_CONS also sets CPL_PROD to the same value, and must be made only while
-RING_STATUS.IDLE is set. RING_STATUS[7:4] counts checked descriptors waiting
-for admission. A ring has at most 16 records written and not yet passed by
+DESC_CONS also sets CPL_PROD to the same value. RING_SIZE, DESC_CONS and
+REC_COUNTER take a write only while RING_CTRL.ENABLE is clear and
+RING_STATUS.IDLE is set, and refuse it otherwise (see register writes during
+operation). RING_STATUS.IDLE is set when no admitted job of the ring is
+waiting for its record completion. RING_STATUS[7:4] counts checked descriptors
+waiting for admission. A ring has at most 16 records written and not yet passed by
 CPL_PROD, and record assembly for that ring waits beyond that. Forwarded
 writes to the safety and calibration blocks ignore ``pstrb``, and writes to
 other registers merge it.
@@ -294,16 +340,19 @@ Safety
 =======  ===============  ======  ==========  =====================================================================
 Offset   Name             Access  Reset       Fields
 =======  ===============  ======  ==========  =====================================================================
-0x400    FAULT_STATUS     RW1C    0           [19:0] sticky status, one bit per fault source
-0x404    FAULT_ENABLE     RW      FFFFF       [19:0] source enable
+0x400    FAULT_STATUS     RW1C    0           [20:0] sticky status, one bit per fault source
+0x404    FAULT_ENABLE     RW      1FFFFF      [20:0] source enable
 0x408    FAULT_CLASS0     RW      55455555    Bits [2i+1:2i] reaction class of source i, i = 0 to 15
-0x40C    FAULT_CLASS1     RW      55          Bits [2i+1:2i] reaction class of source 16 + i
+0x40C    FAULT_CLASS1     RW      155         Bits [2i+1:2i] reaction class of source 16 + i, i = 0 to 4
 0x410    FAULT_FIRST      RO      0           [4:0] first source, [11:8] stream of the first E2E fault, [31] valid
 0x414    IRQ_STATUS       RW1C    0           [3:0] ring done, [8] error
 0x418    IRQ_ENABLE       RW      0           [3:0] done enables, [8] error enable
 0x41C    POISON_RINGS     RW      0           Bits [4s+3:4s] rings poisoned while alive source s has a fault
 0x420    OWN_ALIVE        RW      3E8         [23:0] period of the own alive counter in cycles (0 refused)
 0x424    SAFE_STATUS      RO      0           [0] safe state, [1] own counter held by a watchdog hang
+0x428    ECC_CORR         RW      0           Codebook words corrected, saturating. A write clears it
+0x42C    ECC_UNCORR       RW      0           Uncorrectable codebook words, saturating. A write clears it
+0x430    ECC_LAST         RO      0           [8:0] word address, [17:16] bank, [30] uncorrectable, [31] valid
 =======  ===============  ======  ==========  =====================================================================
 
 Each alive source s has four registers at ``0x440 + 0x10 * s``.
@@ -328,13 +377,20 @@ Bit     Source                   Bit     Source                   Bit     Source
 3       E2E length               10      ECC corrected            17      configuration reject
 4       E2E resync               11      ECC uncorrectable        18      self-test mismatch
 5       AXI read error           12      alive stall              19      self-test skipped
-6       AXI write error          13      alive jump
+6       AXI write error          13      alive jump               20      programming error
 ======  =======================  ======  =======================  ======  ========================
 
-Sources 18 and 19 belong to the self-test, which is not built yet, and never
-fire. Reaction classes are 0 (status and interrupt), 1 (fault pair) and 2
+Reaction classes are 0 (status and interrupt), 1 (fault pair) and 2
 (fault pair and safe state). Class 3 acts as class 2. FAULT_FIRST is cleared
 when FAULT_STATUS becomes all zero.
+
+ECC_CORR and ECC_UNCORR count every codebook word read that the SECDED code
+corrected or found uncorrectable, whatever FAULT_ENABLE holds. A count
+saturates at FFFFFFFF, a write of any value clears it, and a word reported in
+the same cycle as that write is counted after the clear. ECC_LAST holds the
+bank and word address of the last such word, with bit 30 set when it was
+uncorrectable. Bit 31 is set by the first report after reset. The engine reset
+keeps all three registers.
 
 Calibration
 ~~~~~~~~~~~
@@ -364,8 +420,9 @@ fetch delay elapsed and, for a job that will run, a free staging slot. At
 most one job is admitted every two cycles. No record is started while an
 engine reset drains or in the safe state. The
 engine arbitrates only among candidates that meet all their conditions, so a
-ring that is full or waiting never blocks another. The highest PRIORITY wins,
-and rings of equal priority take turns in round-robin order.
+ring that is full or waiting never blocks another. A pending self-test that is
+a candidate (see self-test below) wins over every ring. Otherwise the highest
+PRIORITY wins, and rings of equal priority take turns in round-robin order.
 
 A descriptor that passed its checks is then validated. The first failing rule
 gives the fault code: alive poisoning of the ring (0x51), a field outside the
@@ -463,6 +520,121 @@ bank is LOADING while its object is read. It ends VALID when the object passes
 every check, and INVALID otherwise, with the codebook load source raised. A
 job never mixes banks, because its bank is fixed at admission and cannot be
 reloaded while the job holds it.
+
+Self-test
+~~~~~~~~~
+
+The self-test is a known-answer job that the engine runs on its own. Its
+fields come from the setup registers, so the host sets it up once. It is
+admitted as an ordinary job, its snapshot object is read on stream 9, and it
+runs through the whole datapath, but it has no ring and writes no record. Its
+signature is compared with ST_EXP_SIG when it finishes.
+
+While ST_CTRL.ENABLE is set the timer counts clock cycles and expires every
+ST_INTERVAL cycles. Setting ENABLE and writing ST_INTERVAL restart the count,
+so the first expiry comes ST_INTERVAL cycles after the write. A write of
+TRIGGER has the effect of one expiry, whatever ENABLE holds. An expiry makes a
+self-test PENDING. An expiry or trigger in a cycle in which a self-test is
+already PENDING or BUSY is not queued but adds one to ST_OVERRUN, and two of
+them in one cycle make at most one self-test pending. CANCEL withdraws a
+PENDING self-test that has not been admitted, with no outcome counted, and a
+TRIGGER in the same write is ignored.
+
+A PENDING self-test is a candidate for admission when its bank is VALID and no
+load of that bank is queued or running, or when its setup breaks a
+configuration rule, and when the conditions that every job needs are met
+(CTRL.ENABLE, no safe state, no engine reset, a free credit, the fetch delay
+and, for a self-test that will run, a free staging slot). It does not need a
+completion slot. A self-test that is not a candidate stays PENDING and never
+stops the rings. Admission moves it from PENDING to BUSY, takes one credit,
+which returns when the job enters the match engine, and holds its bank, so
+that a load of that bank waits until the self-test has left the match engine.
+POISON_RINGS does not apply to it. Records of every ring keep their order
+around a self-test.
+
+Validation applies the descriptor rules in the same order, so a setup that
+breaks one is admitted at once with its configuration fault code and raises the
+configuration reject source. The snapshot object must carry the DATA_ID of
+stream 9, and its payload length is ``4 * V * L`` as for every snapshot block.
+It passes every check of the object format, except that the counter check of
+stream 9 is disabled at reset, because the same object is read at every
+interval.
+
+The signature is the CRC-32 of the object format (``zlib.crc32``, initial value
+FFFFFFFF and final XOR FFFFFFFF) over this byte sequence:
+
+#. the job's cw_count scores in codeword order, each as 4 bytes, least
+   significant byte first;
+#. the 40 bytes that a record of the job would carry at payload bytes 8 to 47
+   (rank, peak count, exponent, edge mask, four zero bytes and the four peak
+   entries, with entries from the peak count on all zero).
+
+The signature depends only on the object, the codebook bank, the calibration
+set and RANK_FRAC and RANK_FLOOR, so the host can run the self-test once, read
+ST_LAST_SIG and program it into ST_EXP_SIG.
+
+==========================================  ==================================================================
+Self-test ends                              Outcome
+==========================================  ==================================================================
+Signature equals ST_EXP_SIG                 ST_PASS + 1, last outcome 1
+Signature differs from ST_EXP_SIG           ST_MISMATCH + 1, last outcome 2, self-test mismatch source
+Job poisoned for any reason                 ST_SKIP + 1, last outcome 3, its fault code in ST_STATUS[15:8], self-test skipped source
+==========================================  ==================================================================
+
+A self-test that ran writes its signature into ST_LAST_SIG, and a skipped one
+leaves ST_LAST_SIG unchanged. A skipped self-test is never counted as a
+mismatch. It can be poisoned by a snapshot E2E or AXI fault, a configuration
+fault, an invalid bank or an uncorrectable codebook word. BUSY clears and the
+outcome is counted at most 16 cycles after the job leaves the peak search.
+
+The timer runs in every state except ``rst_ni``, and these cases follow from
+the rules above:
+
+- An expiry during an engine reset is handled as at any other time. The clear
+  at the end of the engine reset drops a BUSY self-test with no outcome
+  counted, keeps a PENDING one, and keeps the timer count and every self-test
+  register.
+- In the safe state no self-test is admitted, so a PENDING one stays pending
+  and every later expiry adds to ST_OVERRUN. A BUSY one either finishes with
+  its outcome or is dropped by the engine reset that leaves the safe state.
+- During a reload of the self-test's bank the self-test stays PENDING, every
+  further expiry adds to ST_OVERRUN and the rings run on. It is admitted when
+  the bank is VALID again. A failed reload leaves it PENDING until the bank is
+  loaded or CANCEL is written.
+
+Register writes during operation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A register write never corrupts the block. A write that would change state
+that a running job or transfer depends on is refused: it changes nothing,
+completes with ``pslverr``, sets its PROG_ERROR bit and raises the programming
+error source. Every other write takes effect as listed.
+
+==============================================  ========================================================================
+Write                                           Outcome
+==============================================  ========================================================================
+RING_SIZE, DESC_CONS, REC_COUNTER               Taken while the ring is disabled and idle, refused otherwise (PROG_ERROR[r])
+CB_CMD with START                               Refused while a load is queued or running (PROG_ERROR[4])
+Self-test setup registers                       Refused while a self-test is PENDING or BUSY (PROG_ERROR[5])
+Calibration coefficient                         Refused while an admitted job uses the set (PROG_ERROR[6])
+RING_CTRL clearing ENABLE                       Prefetch and admission of the ring stop. Admitted jobs finish and write their records, and RING_STATUS.IDLE then sets
+DESC_BASE, CPL_BASE                             Used by the next descriptor read or record address. Prefetched descriptors are kept
+REC_DATA_ID                                     Used by records assembled after the write
+CB_ADDR_LO, CB_ADDR_HI                          Used by the next load. A queued or running load keeps its address
+CREDIT                                          At once. Admission waits until the credits in use fall below a lower limit. A new delay applies from the next credit return
+RANK_FRAC, RANK_FLOOR                           Copied into jobs admitted after the write
+WATCHDOG, RETRY, SKIP_LIMIT                     At once
+Stream DATA_ID and CTRL                         Used by headers checked after the write. A header checked in the cycle of the write may see either value
+CTRL.ENG_RESET during an engine reset           No further effect. The running engine reset completes once, and ENABLE takes the written value
+ST_CTRL, ST_INTERVAL                            At once, as described under self-test
+ST_PASS to ST_OVERRUN, ECC_CORR, ECC_UNCORR     Clear the count
+OWN_ALIVE                                       The new period applies at once
+ALIVE_CTRL, WIN_MIN, WIN_MAX                    Used from the next cycle, also for the interval already running. Clearing the enable disarms the source
+==============================================  ========================================================================
+
+Value checks are separate. A write of 0 to CREDIT, OWN_ALIVE or ST_INTERVAL, a
+RING_SIZE outside 1 to 15 and a CB_CMD START for a bank at or above the bank
+count complete with ``pslverr`` and change nothing, but do not touch PROG_ERROR.
 
 Datapath
 ~~~~~~~~
@@ -588,8 +760,8 @@ fabric. It stops admission and new requests, completes every open W burst,
 takes the R and B beats of every outstanding transaction, and then clears the
 pipeline, the stream state (reference, skip count), ring positions (DESC_CONS,
 CPL_PROD, prefetched descriptors), ring ENABLE and STOPPED bits, queued
-codebook loads and the safe state. Every other register keeps its value, and
-VALID banks stay VALID. The APB port stays usable throughout. STATUS.IN_SERVICE
+codebook loads, a BUSY self-test and the safe state. Every other register
+keeps its value, and VALID banks stay VALID. The APB port stays usable throughout. STATUS.IN_SERVICE
 is low from the write until the engine is back in service, and an APB access in
 the first cycle after that completes normally.
 
@@ -635,8 +807,12 @@ RW1C write and a new event on the same bit        The bit stays set
 Two fault events in one cycle                     Both status bits are set. FAULT_FIRST takes the lower source number
 DESC_PROD write and a descriptor prefetch         The prefetch uses the old value and sees the new one one cycle later
 Codebook load and a bank in use                   The bank is INVALID at once and loads when its last job leaves
-Calibration write and a job using that set        The write is refused with pslverr
-Self-test and ring admission                      Not built yet. The self-test will outrank the rings when its bank is VALID
+Calibration write and a job using that set        The write is refused with pslverr and PROG_ERROR[6]
+Self-test and ring admission                      A self-test that is a candidate is admitted first
+Self-test and a load of its bank                  A queued load keeps the self-test pending. A BUSY self-test makes the load wait
+Timer expiry and a PENDING or BUSY self-test      ST_OVERRUN + 1, nothing is queued
+Count clear and a new event on that count         The count reads 1
+Setup register write and an expiry                The write takes effect and the self-test becomes pending with the new value
 Record retry and later records of the ring        Later records may be written first. CPL_PROD waits for the retried one
 Engine reset and a record write in flight         The write completes on the bus. Its ring position is cleared
 RESYNC and an object of that stream in flight     An object whose header was checked before the RESYNC keeps that result. RESYNC wins over a table write in the same cycle

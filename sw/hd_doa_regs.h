@@ -15,10 +15,27 @@
 #define HD_WATCHDOG           0x024u
 #define HD_RETRY              0x028u
 #define HD_SKIP_LIMIT         0x02Cu
+#define HD_PROG_ERROR         0x030u
 #define HD_BANK_STATUS        0x040u
 #define HD_CB_ADDR_LO         0x044u
 #define HD_CB_ADDR_HI         0x048u
 #define HD_CB_CMD             0x04Cu
+
+/* self-test */
+#define HD_ST_CTRL            0x060u
+#define HD_ST_INTERVAL        0x064u
+#define HD_ST_ADDR_LO         0x068u
+#define HD_ST_ADDR_HI         0x06Cu
+#define HD_ST_SHAPE           0x070u
+#define HD_ST_SHAPE2          0x074u
+#define HD_ST_CODEBOOK        0x078u
+#define HD_ST_EXP_SIG         0x07Cu
+#define HD_ST_LAST_SIG        0x080u
+#define HD_ST_STATUS          0x084u
+#define HD_ST_PASS            0x088u
+#define HD_ST_MISMATCH        0x08Cu
+#define HD_ST_SKIP            0x090u
+#define HD_ST_OVERRUN         0x094u
 
 #define HD_ID_VALUE           0x48440100u
 
@@ -30,6 +47,30 @@
 #define HD_STATUS_IDLE        (1u << 3)
 #define HD_CB_CMD_START       (1u << 31)
 #define HD_CB_CMD_BUSY        (1u << 30)
+
+#define HD_PROG_ERROR_RING(r) (1u << (r))
+#define HD_PROG_ERROR_CB_CMD  (1u << 4)
+#define HD_PROG_ERROR_ST      (1u << 5)
+#define HD_PROG_ERROR_CAL     (1u << 6)
+
+#define HD_ST_CTRL_ENABLE     (1u << 0)
+#define HD_ST_CTRL_TRIGGER    (1u << 1)
+#define HD_ST_CTRL_CANCEL     (1u << 2)
+#define HD_ST_INTERVAL_RESET  450000u
+#define HD_ST_SHAPE_VALUE(n, kb, k, s) \
+  (((n) & 0xFFu) | (((kb) & 0xFFu) << 8) | (((k) & 0xFFu) << 16) | (((s) & 0xFFu) << 24))
+#define HD_ST_SHAPE2_VALUE(l, v, bank, flags) \
+  (((l) & 0xFFu) | (((v) & 0xFFu) << 8) | (((bank) & 0xFFu) << 16) | (((flags) & 0xFFu) << 24))
+#define HD_ST_CODEBOOK_VALUE(cw_count, thr_frac) \
+  (((cw_count) & 0xFFFFu) | (((thr_frac) & 0xFFFFu) << 16))
+#define HD_ST_STATUS_PENDING  (1u << 0)
+#define HD_ST_STATUS_BUSY     (1u << 1)
+#define HD_ST_STATUS_OUTCOME(status) (((status) >> 2) & 3u)
+#define HD_ST_STATUS_FAULT(status) (((status) >> 8) & 0xFFu)
+#define HD_ST_OUTCOME_NONE    0u
+#define HD_ST_OUTCOME_PASS    1u
+#define HD_ST_OUTCOME_MISMATCH 2u
+#define HD_ST_OUTCOME_SKIPPED 3u
 
 #define HD_BANK_INVALID       0u
 #define HD_BANK_LOADING       1u
@@ -81,11 +122,19 @@
 #define HD_POISON_RINGS       0x41Cu
 #define HD_OWN_ALIVE          0x420u
 #define HD_SAFE_STATUS        0x424u
+#define HD_ECC_CORR           0x428u
+#define HD_ECC_UNCORR         0x42Cu
+#define HD_ECC_LAST           0x430u
 #define HD_ALIVE(s)           (0x440u + 0x10u * (s))
 #define HD_ALIVE_CTRL(s)      (HD_ALIVE(s) + 0x0u)
 #define HD_ALIVE_WIN_MIN(s)   (HD_ALIVE(s) + 0x4u)
 #define HD_ALIVE_WIN_MAX(s)   (HD_ALIVE(s) + 0x8u)
 #define HD_ALIVE_STATUS(s)    (HD_ALIVE(s) + 0xCu)
+
+#define HD_ECC_LAST_ADDR(last) ((last) & 0x1FFu)
+#define HD_ECC_LAST_BANK(last) (((last) >> 16) & 3u)
+#define HD_ECC_LAST_UNCORR    (1u << 30)
+#define HD_ECC_LAST_VALID     (1u << 31)
 
 enum hd_fault_source {
   HD_FS_E2E_CRC = 0,
@@ -107,7 +156,8 @@ enum hd_fault_source {
   HD_FS_WATCHDOG = 16,
   HD_FS_CFG_REJECT = 17,
   HD_FS_ST_MISMATCH = 18,
-  HD_FS_ST_SKIP = 19
+  HD_FS_ST_SKIP = 19,
+  HD_FS_PROG_ERROR = 20
 };
 
 #define HD_CLASS_STATUS       0u
