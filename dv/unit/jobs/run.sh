@@ -17,7 +17,7 @@ esac
 mkdir -p "$out"
 cd "$root"
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  -j "$(nproc)" --Mdir "$out" --top-module tb -o tb $defines \
+  -j 2 --Mdir "$out" --top-module tb -o tb $defines \
   -f dv/unit/jobs/files.f > "$out/build.log" 2>&1 || { tail -40 "$out/build.log"; exit 1; }
 
 for seed in $seeds; do
