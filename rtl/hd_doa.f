@@ -33,6 +33,7 @@ rtl/cb/hd_cb.sv
 rtl/match/hd_match.sv
 rtl/peak/hd_peak.sv
 rtl/safety/hd_safety_watchdog.sv
+rtl/safety/hd_safety_st.sv
 rtl/safety/hd_safety.sv
 rtl/alive/hd_alive.sv
 rtl/top/hd_doa.sv

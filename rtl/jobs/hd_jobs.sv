@@ -83,6 +83,12 @@ module hd_jobs
   input logic wr_done_valid_i,
   input hd_wr_done_t wr_done_i,
 
+  // self-test job
+  input logic st_pending_i,
+  input logic st_busy_i,
+  input hd_desc_t st_desc_i,
+  output logic st_admit_o,
+
   // safety
   input logic safe_state_i,
   input logic [NumRings-1:0] poison_rings_i,
@@ -105,6 +111,7 @@ module hd_jobs
   logic [4:0] credits;
   logic cfg_reject;
   logic rec_retry;
+  logic prog_error;
 
   // codebook load
   logic cb_start;
@@ -211,7 +218,9 @@ module hd_jobs
     .ring_held_i     (ring_held),
     .ring_stop_i     (ring_stop),
     .safe_state_i    (safe_state_i),
-    .idle_i          ((ring_idle == '1) && !cb_busy)
+    .idle_i          ((ring_idle == '1) && !cb_busy),
+    .st_busy_i       (st_busy_i),
+    .prog_error_o    (prog_error)
   );
 
   hd_jobs_cbload #(
@@ -296,6 +305,9 @@ module hd_jobs
     .head_idx_i       (head_idx),
     .space_ok_i       (space_ok),
     .admit_o          (admit),
+    .st_pending_i     (st_pending_i),
+    .st_desc_i        (st_desc_i),
+    .st_admit_o       (st_admit_o),
     .bank_state_i     (bank_state_i),
     .cb_busy_i        (cb_busy),
     .cb_bank_i        (cb_last_bank),
@@ -376,6 +388,7 @@ module hd_jobs
 
   assign fault_o.rec_retry  = rec_retry;
   assign fault_o.cfg_reject = cfg_reject;
+  assign fault_o.prog_error = prog_error;
 
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET

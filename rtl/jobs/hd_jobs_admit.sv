@@ -33,6 +33,14 @@ module hd_jobs_admit
   input  logic     [NumRings-1:0]       space_ok_i,
   output logic     [NumRings-1:0]       admit_o,
 
+  // self-test job
+  input  logic     st_pending_i,
+  // verilator lint_off UNUSEDSIGNAL
+  // the self-test has no tag and no reserved bytes
+  input  hd_desc_t st_desc_i,
+  // verilator lint_on UNUSEDSIGNAL
+  output logic     st_admit_o,
+
   // codebook banks
   input  hd_bank_state_e [Cfg.NumBanks-1:0] bank_state_i,
   input  logic                              cb_busy_i,
@@ -78,6 +86,17 @@ module hd_jobs_admit
   logic [RingIdxW-1:0] winner;
   logic fire;
   logic admit_ok;
+  logic st_valid;
+  logic st_bank_ok;
+  logic st_poisoned;
+  logic st_candidate;
+  logic st_grant;
+  logic [7:0] st_fault_q;
+  logic [15:0] st_exp_len_q;
+  logic [9:0] st_beats_q;
+  logic [7:0] st_skip_q;
+  logic sel_poisoned;
+  logic [7:0] sel_fault;
 
   logic [Cfg.NumSlots-1:0] slot_avail;
   logic [SlotIdxW-1:0] slot_pick;
@@ -121,27 +140,6 @@ module hd_jobs_admit
     end
   end
 
-  // fault of each head, first failing rule
-  always_comb begin
-    for (int r = 0; r < NumRings; r++) begin
-      bank_ok[r] = 1'b0;
-      for (int b = 0; b < Cfg.NumBanks; b++) begin
-        if ((head_desc_i[r].bank == 8'(b)) && (bank_state_i[b] == BankValid) &&
-            !(cb_busy_i && (cb_bank_i == 2'(b)))) begin
-          bank_ok[r] = 1'b1;
-        end
-      end
-      if (head_fault_i[r][7:4] == 4'h1) fault[r] = head_fault_i[r];
-      else if (poison_rings_i[r]) fault[r] = FaultAlive;
-      else if (head_fault_i[r] != FaultNone) fault[r] = head_fault_i[r];
-      else if (!bank_ok[r]) fault[r] = FaultBankInvalid;
-      else fault[r] = FaultNone;
-      poisoned[r] = fault[r] != FaultNone;
-      candidate[r] = head_valid_i[r] && ring_enable_i[r] && space_ok_i[r] &&
-          (poisoned[r] || ((slot_avail != '0) && !snap_valid_q));
-    end
-  end
-
   // arbitration, priority then round-robin after the last winner
   assign admit_ok = enable_i && !safe_state_i && !drain_i && !job_valid_q &&
       (credit_q < CountW'(credit_limit_i)) && (delay_q == '0);
@@ -151,7 +149,7 @@ module hd_jobs_admit
       rank_key[r] = {ring_prio_i[r], ~(RingIdxW'(r) - last_q - RingIdxW'(1))};
     end
     for (int r = 0; r < NumRings; r++) begin
-      grant[r] = admit_ok && candidate[r];
+      grant[r] = admit_ok && candidate[r] && !st_candidate;
       for (int j = 0; j < NumRings; j++) begin
         if ((j != r) && candidate[j] && (rank_key[j] > rank_key[r])) grant[r] = 1'b0;
       end
@@ -162,17 +160,19 @@ module hd_jobs_admit
     end
   end
 
-  assign fire = grant != '0;
+  assign fire = (grant != '0) || st_grant;
   assign admit_o = grant;
-  assign desc = head_desc_i[winner];
+  assign desc = st_grant ? st_desc_i : head_desc_i[winner];
+  assign sel_fault = st_grant ? st_fault_q : fault[winner];
+  assign sel_poisoned = sel_fault != FaultNone;
 
   // token and snapshot read
   always_comb begin
     job_d = '0;
     job_d.ring = winner;
-    job_d.ring_idx = head_idx_i[winner];
-    job_d.self_test = 1'b0;
-    job_d.fault = fault[winner];
+    job_d.ring_idx = st_grant ? '0 : head_idx_i[winner];
+    job_d.self_test = st_grant;
+    job_d.fault = sel_fault;
     job_d.tag = desc.tag;
     job_d.num_ch = desc.num_ch[4:0];
     job_d.num_basis = desc.num_basis[3:0];
@@ -181,23 +181,23 @@ module hd_jobs_admit
     job_d.num_snap = desc.num_snap[6:0];
     job_d.num_virt = desc.num_virt[5:0];
     job_d.bank = desc.bank[1:0];
-    job_d.bank_held = !poisoned[winner];
+    job_d.bank_held = !sel_poisoned;
     job_d.cal_set = desc.flags[DescFlagCalSet];
-    job_d.cal_held = !poisoned[winner];
+    job_d.cal_held = !sel_poisoned;
     job_d.fb_en = desc.flags[DescFlagFbEn];
     job_d.cw_count = desc.cw_count[8:0];
     job_d.thr_frac = desc.thr_frac;
     job_d.rank_frac = rank_frac_i;
     job_d.rank_floor = rank_floor_i;
-    job_d.slot = poisoned[winner] ? '0 : slot_pick;
+    job_d.slot = sel_poisoned ? '0 : slot_pick;
 
     snap_d = '0;
-    snap_d.tag.stream = StreamSnap0 + StreamW'(winner);
+    snap_d.tag.stream = st_grant ? StreamSelfTest : StreamSnap0 + StreamW'(winner);
     snap_d.tag.land = slot_pick;
-    snap_d.tag.exp_len = head_exp_len_i[winner];
-    snap_d.tag.skip_add = skip_q[winner];
+    snap_d.tag.exp_len = st_grant ? st_exp_len_q : head_exp_len_i[winner];
+    snap_d.tag.skip_add = st_grant ? st_skip_q : skip_q[winner];
     snap_d.addr = {desc.snap_addr_hi[7:0], desc.snap_addr_lo};
-    snap_d.beats = head_beats_i[winner];
+    snap_d.beats = st_grant ? st_beats_q : head_beats_i[winner];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -227,23 +227,61 @@ module hd_jobs_admit
       if (fire) begin
         job_valid_q <= 1'b1;
         job_q <= job_d;
-        last_q <= winner;
+        if (!st_grant) last_q <= winner;
       end else if (job_ready_i) begin
         job_valid_q <= 1'b0;
       end
-      if (fire && !poisoned[winner]) begin
+      if (fire && !sel_poisoned) begin
         snap_valid_q <= 1'b1;
         snap_q <= snap_d;
       end else if (snap_grant_i) begin
         snap_valid_q <= 1'b0;
       end
-      claim_q <= fire && !poisoned[winner];
+      claim_q <= fire && !sel_poisoned;
       claim_idx_q <= slot_pick;
-      bank_use_q <= fire && !poisoned[winner];
+      bank_use_q <= fire && !sel_poisoned;
       bank_use_idx_q <= desc.bank[1:0];
-      cfg_reject_q <= fire && (fault[winner][7:4] == 4'h3);
+      cfg_reject_q <= fire && (sel_fault[7:4] == 4'h3);
     end
   end
+
+  // fault of each head, first failing rule
+  always_comb begin
+    for (int r = 0; r < NumRings; r++) begin
+      bank_ok[r] = 1'b0;
+      for (int b = 0; b < Cfg.NumBanks; b++) begin
+        if ((head_desc_i[r].bank == 8'(b)) && (bank_state_i[b] == BankValid) &&
+            !(cb_busy_i && (cb_bank_i == 2'(b)))) begin
+          bank_ok[r] = 1'b1;
+        end
+      end
+      if (head_fault_i[r][7:4] == 4'h1) fault[r] = head_fault_i[r];
+      else if (poison_rings_i[r]) fault[r] = FaultAlive;
+      else if (head_fault_i[r] != FaultNone) fault[r] = head_fault_i[r];
+      else if (!bank_ok[r]) fault[r] = FaultBankInvalid;
+      else fault[r] = FaultNone;
+      poisoned[r] = fault[r] != FaultNone;
+      candidate[r] = head_valid_i[r] && ring_enable_i[r] && space_ok_i[r] &&
+          (poisoned[r] || ((slot_avail != '0) && !snap_valid_q));
+    end
+  end
+
+  // an eligible self-test outranks every ring
+  always_comb begin
+    st_bank_ok = 1'b0;
+    for (int b = 0; b < Cfg.NumBanks; b++) begin
+      if ((st_desc_i.bank == 8'(b)) && (bank_state_i[b] == BankValid) &&
+          !(cb_busy_i && (cb_bank_i == 2'(b)))) begin
+        st_bank_ok = 1'b1;
+      end
+    end
+  end
+
+  assign st_poisoned = st_fault_q != FaultNone;
+  assign st_candidate = st_valid &&
+      (st_poisoned || (st_bank_ok && (slot_avail != '0) && !snap_valid_q));
+  assign st_grant = admit_ok && st_candidate;
+  assign st_admit_o = st_grant;
 
   // credits and fetch delay
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -266,9 +304,88 @@ module hd_jobs_admit
       skip_q <= '0;
     end else if (clear_i) begin
       skip_q <= '0;
-    end else if (fire) begin
+    end else if (fire && !st_grant) begin
       if (!poisoned[winner]) skip_q[winner] <= '0;
       else if (skip_q[winner] != 8'hFF) skip_q[winner] <= skip_q[winner] + 8'd1;
+    end
+  end
+
+  // self-test head, validated by the descriptor rules while the self-test is pending
+  logic st_check_start;
+  logic st_check_busy_q;
+  logic st_stale_q;
+  logic st_head_valid_q;
+  logic st_check_valid;
+  logic [7:0] st_check_fault;
+  logic [15:0] st_check_exp_len;
+  logic [9:0] st_check_beats;
+  // verilator lint_off UNUSEDSIGNAL
+  // the self-test has a single head
+  logic st_check_buffer;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign st_check_start = st_pending_i && !st_head_valid_q && !st_check_busy_q;
+
+  hd_jobs_check #(
+    .Cfg(Cfg)
+  ) u_st_check (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .clear_i      (clear_i),
+    .in_valid_i   (st_check_start),
+    .in_buffer_i  (1'b0),
+    .in_kind_i    (E2eOk),
+    .in_desc_i    (st_desc_i),
+    .out_valid_o  (st_check_valid),
+    .out_buffer_o (st_check_buffer),
+    .out_fault_o  (st_check_fault),
+    .out_exp_len_o(st_check_exp_len),
+    .out_beats_o  (st_check_beats)
+  );
+
+  // a withdrawal during the check makes its result stale, because the setup may change after it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_check_busy_q <= 1'b0;
+      st_stale_q <= 1'b0;
+      st_head_valid_q <= 1'b0;
+      st_fault_q <= '0;
+      st_exp_len_q <= '0;
+      st_beats_q <= '0;
+    end else if (clear_i) begin
+      st_check_busy_q <= 1'b0;
+      st_stale_q <= 1'b0;
+      st_head_valid_q <= 1'b0;
+      st_fault_q <= '0;
+      st_exp_len_q <= '0;
+      st_beats_q <= '0;
+    end else begin
+      if (st_check_start) st_check_busy_q <= 1'b1;
+      else if (st_check_valid) st_check_busy_q <= 1'b0;
+      if (st_check_start) st_stale_q <= 1'b0;
+      else if (st_check_busy_q && !st_pending_i) st_stale_q <= 1'b1;
+      if (st_check_valid) begin
+        st_head_valid_q <= st_pending_i && !st_stale_q;
+        st_fault_q <= st_check_fault;
+        st_exp_len_q <= st_check_exp_len;
+        st_beats_q <= st_check_beats;
+      end else if (!st_pending_i || st_grant) begin
+        st_head_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign st_valid = st_head_valid_q && st_pending_i;
+
+  // skip count of self-tests poisoned before their fetch
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_skip_q <= '0;
+    end else if (clear_i) begin
+      st_skip_q <= '0;
+    end else if (st_grant) begin
+      if (!st_poisoned) st_skip_q <= '0;
+      else if (st_skip_q != 8'hFF) st_skip_q <= st_skip_q + 8'd1;
     end
   end
 
@@ -281,7 +398,7 @@ module hd_jobs_admit
     end else begin
       for (int c = 0; c < NumCalSets; c++) begin
         cal_count_q[c] <= cal_count_q[c] +
-            CountW'(fire && !poisoned[winner] && (job_d.cal_set == 1'(c))) -
+            CountW'(fire && !sel_poisoned && (job_d.cal_set == 1'(c))) -
             CountW'(cal_release_i && (cal_release_set_i == 1'(c)) && (cal_count_q[c] != '0));
       end
     end
@@ -310,7 +427,10 @@ module hd_jobs_admit
   ));
 
   a_one_grant :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({grant, st_grant}));
+
+  a_st_bank_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) st_grant && !st_poisoned |-> st_bank_ok);
 
   a_credit_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -321,7 +441,7 @@ module hd_jobs_admit
 
   a_slot_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fire && !poisoned[winner] |-> slot_pick_free);
+    fire && !sel_poisoned |-> slot_pick_free);
 
   a_credit_return :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)

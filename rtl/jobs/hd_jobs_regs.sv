@@ -75,7 +75,11 @@ module hd_jobs_regs
 
   // status
   input logic safe_state_i,
-  input logic idle_i
+  input logic idle_i,
+
+  // self-test setup guard and refused writes
+  input  logic st_busy_i,
+  output logic prog_error_o
 );
 
   localparam int unsigned BusShift = $clog2(Cfg.AxiDataW / 8);
@@ -94,6 +98,10 @@ module hd_jobs_regs
     8'(Cfg.NumCh)
   };
   localparam logic [31:0] Build2Value = {8'(Cfg.MaxVirt), 8'(Cfg.MaxSnap), 16'(Cfg.BankCodewords)};
+  localparam int unsigned ProgBits = 7;
+  localparam int unsigned ProgCbCmd = 4;
+  localparam int unsigned ProgSelfTest = 5;
+  localparam int unsigned ProgCal = 6;
 
   typedef enum logic [1:0] {
     EngIdle,
@@ -122,6 +130,9 @@ module hd_jobs_regs
 
   target_e                                target;
   logic                                   cal_refused;
+  logic                                   st_refused;
+  logic                                   ring_busy;
+  logic           [     ProgBits-1:0]       prog_refused;
   logic                                   addr_ok;
   logic                                   read_only;
   logic                                   refused;
@@ -160,6 +171,8 @@ module hd_jobs_regs
   logic           [            7:0]       cb_addr_hi_q;
   logic                                   cb_start_q;
   logic           [            1:0]       cb_bank_q;
+  logic           [     ProgBits-1:0]       prog_error_q;
+  logic                                   prog_event_q;
 
   logic           [ NumStreams-1:0][31:0] stream_id_q;
   logic           [ NumStreams-1:0][ 7:0] stream_window_q;
@@ -205,11 +218,14 @@ module hd_jobs_regs
   // decode
   always_comb begin
     if ((acc_addr_q >= RegSafetyBase) && (acc_addr_q <= RegSafetyLast)) target = TargetSafety;
+    else if ((acc_addr_q >= RegStCtrl) && (acc_addr_q <= RegStOverrun)) target = TargetSafety;
     else if ((acc_addr_q >= RegCalBase) && (acc_addr_q <= RegCalLast)) target = TargetCal;
     else target = TargetLocal;
   end
 
   assign cal_refused = acc_write_q && cal_busy_i[acc_addr_q[8]];
+  assign st_refused = acc_write_q && st_busy_i && (acc_addr_q >= RegStAddrLo) &&
+      (acc_addr_q <= RegStExpSig) && (acc_addr_q[1:0] == 2'b00);
   assign in_global = acc_addr_q < RegStreamBase;
   assign in_stream = (acc_addr_q >= RegStreamBase) && (acc_addr_q < StreamEnd);
   assign in_ring = (acc_addr_q >= RegRingBase) && (acc_addr_q < RingEnd);
@@ -219,22 +235,6 @@ module hd_jobs_regs
   assign ring = ring_index[RingShift+:2];
   assign stream_offset = stream_index[StreamShift-1:0];
   assign ring_offset = ring_index[RingShift-1:0];
-
-  // selected stream
-  always_comb begin
-    sel_stream_id = '0;
-    sel_stream_window = '0;
-    sel_stream_cnt_en = 1'b0;
-    sel_stream_sts = '0;
-    for (int s = 0; s < NumStreams; s++) begin
-      if (stream == 4'(s)) begin
-        sel_stream_id = stream_id_q[s];
-        sel_stream_window = stream_window_q[s];
-        sel_stream_cnt_en = stream_cnt_en_q[s];
-        sel_stream_sts = stream_sts_i[s];
-      end
-    end
-  end
 
   // read data and access rights
   always_comb begin
@@ -272,6 +272,7 @@ module hd_jobs_regs
             for (int b = 0; b < Cfg.NumBanks; b++) rdata[2*b+:2] = bank_state_i[b];
             read_only = 1'b1;
           end
+          RegProgError: rdata = 32'(prog_error_q);
           RegCbAddrLo: rdata = cb_addr_lo_q & CbLoMask;
           RegCbAddrHi: rdata = {24'b0, cb_addr_hi_q};
           RegCbCmd: rdata = {1'b0, cb_busy_i, 28'b0, cb_last_bank_i};
@@ -308,8 +309,7 @@ module hd_jobs_regs
           OffRecCounter[5:0]: rdata = {16'b0, rec_counter_i[ring]};
           OffRingStatus[5:0]: begin
             rdata = {
-              24'b0,
-              2'b0,
+              26'b0,
               ring_held_i[ring],
               1'b0,
               ring_idle_i[ring],
@@ -342,8 +342,8 @@ module hd_jobs_regs
       endcase
     end else if (in_ring) begin
       unique case (ring_offset)
-        OffRingSize[5:0]: refused = ring_enable_q[ring] || (wdata == '0) || (wdata > 32'd15);
-        OffDescCons[5:0], OffRecCounter[5:0]: refused = ring_enable_q[ring];
+        OffRingSize[5:0]: refused = ring_busy || (wdata == '0) || (wdata > 32'd15);
+        OffDescCons[5:0], OffRecCounter[5:0]: refused = ring_busy;
         default: refused = 1'b0;
       endcase
     end
@@ -366,10 +366,10 @@ module hd_jobs_regs
       prdata_q   <= '0;
       fwd_wait_q <= 1'b0;
       if (acc_q) begin
-        if ((target == TargetSafety) || ((target == TargetCal) && !cal_refused)) begin
+        if (((target == TargetSafety) && !st_refused) || ((target == TargetCal) && !cal_refused)) begin
           fwd_wait_q   <= 1'b1;
           fwd_target_q <= target;
-        end else if (target == TargetCal) begin
+        end else if (target != TargetLocal) begin
           pready_q  <= 1'b1;
           pslverr_q <= 1'b1;
         end else begin
@@ -400,7 +400,7 @@ module hd_jobs_regs
 
   always_comb begin
     safety_reg_req_o = '0;
-    safety_reg_req_o.valid = acc_q && (target == TargetSafety);
+    safety_reg_req_o.valid = acc_q && (target == TargetSafety) && !st_refused;
     safety_reg_req_o.write = acc_write_q;
     safety_reg_req_o.addr = acc_addr_q;
     safety_reg_req_o.wdata = acc_wdata_q;
@@ -431,6 +431,54 @@ module hd_jobs_regs
         EngClear: eng_q <= EngIdle;
         default:  eng_q <= EngIdle;
       endcase
+    end
+  end
+
+  // writes that meet running state, recorded in PROG_ERROR
+  assign ring_busy = ring_enable_q[ring] || !ring_idle_i[ring];
+
+  always_comb begin
+    prog_refused = '0;
+    if (acc_q && acc_write_q) begin
+      if (in_ring && (acc_addr_q[1:0] == 2'b00) && ring_busy &&
+          (ring_offset inside {OffRingSize[5:0], OffDescCons[5:0], OffRecCounter[5:0]})) begin
+        prog_refused[3'(ring)] = 1'b1;
+      end
+      if ((acc_addr_q == RegCbCmd) && acc_wdata_q[31] && cb_busy_i) prog_refused[ProgCbCmd] = 1'b1;
+      if ((target == TargetSafety) && st_refused) prog_refused[ProgSelfTest] = 1'b1;
+      if ((target == TargetCal) && cal_refused) prog_refused[ProgCal] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prog_error_q <= '0;
+      prog_event_q <= 1'b0;
+    end else begin
+      if (local_write && (acc_addr_q == RegProgError)) begin
+        prog_error_q <= (prog_error_q & ~ProgBits'(acc_wdata_q & byte_mask)) | prog_refused;
+      end else begin
+        prog_error_q <= prog_error_q | prog_refused;
+      end
+      prog_event_q <= prog_refused != '0;
+    end
+  end
+
+  assign prog_error_o = prog_event_q;
+
+  // selected stream
+  always_comb begin
+    sel_stream_id = '0;
+    sel_stream_window = '0;
+    sel_stream_cnt_en = 1'b0;
+    sel_stream_sts = '0;
+    for (int s = 0; s < NumStreams; s++) begin
+      if (stream == 4'(s)) begin
+        sel_stream_id = stream_id_q[s];
+        sel_stream_window = stream_window_q[s];
+        sel_stream_cnt_en = stream_cnt_en_q[s];
+        sel_stream_sts = stream_sts_i[s];
+      end
     end
   end
 

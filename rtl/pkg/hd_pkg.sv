@@ -326,6 +326,7 @@ package hd_pkg;
   typedef struct packed {
     logic rec_retry;
     logic cfg_reject;
+    logic prog_error;
   } hd_jobs_fault_t;
 
   // ecc_bank and ecc_addr locate the word of an ecc_corr or ecc_uncorr pulse

@@ -2,10 +2,7 @@ module hd_safety
   import hd_pkg::*;
   import hd_reg_pkg::*;
 #(
-    // the safety block is the same in both builds
-    /* verilator lint_off UNUSEDPARAM */
     parameter hd_cfg_t Cfg = HdCfgLarge
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -24,6 +21,21 @@ module hd_safety
     input hd_stage_mon_t [NumStages-1:0] stage_mon_i,
     input logic [23:0] watchdog_bound_i,
     input logic [NumRings-1:0] done_event_i,
+
+    // self-test job
+    output logic st_pending_o,
+    output logic st_busy_o,
+    output hd_desc_t st_desc_o,
+    input logic st_admit_i,
+    input logic score_valid_i,
+    input logic score_ready_i,
+    input logic score_self_test_i,
+    input logic [ScoreW-1:0] score_i,
+    input logic result_valid_i,
+    input logic result_ready_i,
+    input hd_job_t result_job_i,
+    input hd_peak_t [Cfg.NumAngles-1:0] result_peaks_i,
+    input logic [2:0] result_count_i,
 
     // alive monitor settings
     output hd_alive_cfg_t [3:0] alive_cfg_o,
@@ -45,6 +57,7 @@ module hd_safety
   localparam int unsigned NumE2eSrc = 5;
   localparam int unsigned WinW = 24;
   localparam int unsigned PeriodW = 24;
+  localparam int unsigned EccCountW = 32;
 
   // register fields
   localparam int unsigned FirstStreamLsb = 8;
@@ -53,6 +66,9 @@ module hd_safety
   localparam int unsigned SafeStateBit = 0;
   localparam int unsigned SafeHoldBit = 1;
   localparam int unsigned AliveIncLsb = 8;
+  localparam int unsigned EccBankLsb = 16;
+  localparam int unsigned EccUncorrBit = 30;
+  localparam int unsigned EccValidBit = 31;
 
   // reset values
   localparam logic [NumFaultSrc-1:0] FaultEnableReset = '1;
@@ -98,6 +114,12 @@ module hd_safety
   logic [PeriodW-1:0] own_period_q;
   hd_alive_cfg_t [NumAlive-1:0] alive_cfg_q;
   logic [NumAlive-1:0][AliveKinds-1:0] alive_status_q;
+  logic [EccCountW-1:0] ecc_corr_q;
+  logic [EccCountW-1:0] ecc_uncorr_q;
+  logic ecc_last_valid_q;
+  logic ecc_last_uncorr_q;
+  logic [1:0] ecc_last_bank_q;
+  logic [8:0] ecc_last_addr_q;
 
   // reactions
   logic [1:0] fault_pair_q;
@@ -114,6 +136,8 @@ module hd_safety
   logic [NumFaultSrc-1:0] event_en;
   logic [NumAlive-1:0][AliveKinds-1:0] alive_event;
   logic watchdog_trip;
+  logic st_mismatch;
+  logic st_skip;
 
   always_comb begin
     event_raw = '0;
@@ -131,6 +155,9 @@ module hd_safety
     event_raw[FsEccUncorr] = cb_fault_i.ecc_uncorr;
     event_raw[FsWatchdog] = watchdog_trip;
     event_raw[FsCfgReject] = jobs_fault_i.cfg_reject;
+    event_raw[FsStMismatch] = st_mismatch;
+    event_raw[FsStSkip] = st_skip;
+    event_raw[FsProgError] = jobs_fault_i.prog_error;
     for (int s = 0; s < NumAlive; s++) begin
       alive_event[s][AliveStall]  = alive_fault_i[s].stall;
       alive_event[s][AliveJump]   = alive_fault_i[s].jump;
@@ -148,6 +175,11 @@ module hd_safety
   // register decode
   logic req_write;
   logic alive_block;
+  logic st_block;
+  logic [31:0] st_read_data;
+  logic st_known;
+  logic st_read_only;
+  logic st_refused;
   logic [1:0] alive_index;
   logic [3:0] alive_offset;
   logic addr_known;
@@ -161,6 +193,7 @@ module hd_safety
   assign alive_block = reg_req_i.addr[11:6] == RegAliveBase[11:6];
   assign alive_index = reg_req_i.addr[5:4];
   assign alive_offset = reg_req_i.addr[3:0];
+  assign st_block = (reg_req_i.addr >= RegStCtrl) && (reg_req_i.addr <= RegStOverrun);
 
   always_comb begin
     read_data = '0;
@@ -178,6 +211,11 @@ module hd_safety
         OffAliveStatus[3:0]: read_data[AliveKinds-1:0] = alive_status_q[alive_index];
         default: addr_known = 1'b0;
       endcase
+    end else if (st_block) begin
+      read_data = st_read_data;
+      addr_known = st_known;
+      addr_read_only = st_read_only;
+      value_refused = st_refused;
     end else begin
       unique case (reg_req_i.addr)
         RegFaultStatus: read_data[NumFaultSrc-1:0] = fault_status_q;
@@ -206,6 +244,15 @@ module hd_safety
         RegSafeStatus: begin
           read_data[SafeStateBit] = safe_q;
           read_data[SafeHoldBit] = hold_q;
+          addr_read_only = 1'b1;
+        end
+        RegEccCorr: read_data = ecc_corr_q;
+        RegEccUncorr: read_data = ecc_uncorr_q;
+        RegEccLast: begin
+          read_data[8:0] = ecc_last_addr_q;
+          read_data[EccBankLsb+:2] = ecc_last_bank_q;
+          read_data[EccUncorrBit] = ecc_last_uncorr_q;
+          read_data[EccValidBit] = ecc_last_valid_q;
           addr_read_only = 1'b1;
         end
         default: addr_known = 1'b0;
@@ -259,6 +306,71 @@ module hd_safety
       end
     end
   end
+
+  // codebook ECC counts, raw events whatever the enables hold
+  function automatic logic [EccCountW-1:0] ecc_count_next(logic [EccCountW-1:0] count,
+                                                          logic clear, logic event_in);
+    if (clear) return EccCountW'(event_in);
+    else if (event_in && (count != '1)) return count + 1'b1;
+    else return count;
+  endfunction
+
+  logic ecc_corr_clear;
+  logic ecc_uncorr_clear;
+
+  assign ecc_corr_clear = write_ok && (reg_req_i.addr == RegEccCorr);
+  assign ecc_uncorr_clear = write_ok && (reg_req_i.addr == RegEccUncorr);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_corr_q        <= '0;
+      ecc_uncorr_q      <= '0;
+      ecc_last_valid_q  <= 1'b0;
+      ecc_last_uncorr_q <= 1'b0;
+      ecc_last_bank_q   <= '0;
+      ecc_last_addr_q   <= '0;
+    end else begin
+      ecc_corr_q   <= ecc_count_next(ecc_corr_q, ecc_corr_clear, cb_fault_i.ecc_corr);
+      ecc_uncorr_q <= ecc_count_next(ecc_uncorr_q, ecc_uncorr_clear, cb_fault_i.ecc_uncorr);
+      if (cb_fault_i.ecc_corr || cb_fault_i.ecc_uncorr) begin
+        ecc_last_valid_q  <= 1'b1;
+        ecc_last_uncorr_q <= cb_fault_i.ecc_uncorr;
+        ecc_last_bank_q   <= cb_fault_i.ecc_bank;
+        ecc_last_addr_q   <= cb_fault_i.ecc_addr;
+      end
+    end
+  end
+
+  // self-test timer, job and signature
+  hd_safety_st #(
+      .Cfg(Cfg)
+  ) u_st (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (clear_i),
+      .write_i          (write_ok && st_block),
+      .addr_i           (reg_req_i.addr),
+      .wdata_i          (reg_req_i.wdata),
+      .rdata_o          (st_read_data),
+      .known_o          (st_known),
+      .read_only_o      (st_read_only),
+      .refused_o        (st_refused),
+      .pending_o        (st_pending_o),
+      .busy_o           (st_busy_o),
+      .desc_o           (st_desc_o),
+      .admit_i          (st_admit_i),
+      .score_valid_i    (score_valid_i),
+      .score_ready_i    (score_ready_i),
+      .score_self_test_i(score_self_test_i),
+      .score_i          (score_i),
+      .result_valid_i   (result_valid_i),
+      .result_ready_i   (result_ready_i),
+      .result_job_i     (result_job_i),
+      .result_peaks_i   (result_peaks_i),
+      .result_count_i   (result_count_i),
+      .mismatch_o       (st_mismatch),
+      .skip_o           (st_skip)
+  );
 
   // first fault capture
   always_ff @(posedge clk_i or negedge rst_ni) begin

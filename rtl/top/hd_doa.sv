@@ -174,6 +174,12 @@ module hd_doa
   hd_alive_fault_t [3:0] alive_fault;
   hd_stage_mon_t [NumStages-1:0] stage_mon;
 
+  // self-test job
+  logic st_pending;
+  logic st_busy;
+  hd_desc_t st_desc;
+  logic st_admit;
+
   hd_jobs #(
     .Cfg      (Cfg),
     .apb_req_t(apb_req_t),
@@ -231,6 +237,10 @@ module hd_doa
     .rec_payload_o    (rec_payload),
     .wr_done_valid_i  (wr_done_valid),
     .wr_done_i        (wr_done),
+    .st_pending_i     (st_pending),
+    .st_busy_i        (st_busy),
+    .st_desc_i        (st_desc),
+    .st_admit_o       (st_admit),
     .safe_state_i     (safe_state),
     .poison_rings_i   (poison_rings),
     .fault_o          (jobs_fault),
@@ -476,6 +486,19 @@ module hd_doa
     .stage_mon_i       (stage_mon),
     .watchdog_bound_i  (watchdog_bound),
     .done_event_i      (done_event),
+    .st_pending_o      (st_pending),
+    .st_busy_o         (st_busy),
+    .st_desc_o         (st_desc),
+    .st_admit_i        (st_admit),
+    .score_valid_i     (score_valid),
+    .score_ready_i     (score_ready),
+    .score_self_test_i (score_job.self_test),
+    .score_i           (score),
+    .result_valid_i    (result_valid),
+    .result_ready_i    (result_ready),
+    .result_job_i      (result_job),
+    .result_peaks_i    (result_peaks),
+    .result_count_i    (result_count),
     .alive_cfg_o       (alive_cfg),
     .own_alive_period_o(own_alive_period),
     .own_alive_hold_o  (own_alive_hold),

@@ -77,6 +77,10 @@ module tb;
   hd_jobs_fault_t jobs_fault;
   logic [NumRings-1:0] done_event;
   hd_stage_mon_t stage_mon;
+  logic st_pending = 1'b0;
+  logic st_busy = 1'b0;
+  hd_desc_t st_desc = '0;
+  logic st_admit;
 
   always #1 clk = ~clk;
 
@@ -135,6 +139,10 @@ module tb;
     .rec_payload_o    (rec_payload),
     .wr_done_valid_i  (wr_done_valid),
     .wr_done_i        (wr_done),
+    .st_pending_i     (st_pending),
+    .st_busy_i        (st_busy),
+    .st_desc_i        (st_desc),
+    .st_admit_o       (st_admit),
     .safe_state_i     (safe_state),
     .poison_rings_i   (poison_rings),
     .fault_o          (jobs_fault),
@@ -158,6 +166,9 @@ module tb;
 
   // expected traffic per ring, built from the specification when descriptors are placed
   hd_job_t expect_job[NumRings][$];
+  hd_job_t expect_st_job[$];
+  hd_rd_cmd_t expect_st_snap[$];
+  int unsigned st_skip_model = 0;
   hd_rd_cmd_t expect_snap[NumRings][$];
   int unsigned skip_model[NumRings];
   int unsigned ring_size_log2[NumRings];
@@ -348,9 +359,13 @@ module tb;
   endfunction
 
   // forwarded register blocks answer one cycle after the request
+  int unsigned st_forwards = 0;
+
   always @(posedge clk) begin
     safety_rsp <= '0;
     cal_rsp <= '0;
+    if (safety_req.valid && safety_req.addr >= RegStCtrl && safety_req.addr <= RegStOverrun)
+      st_forwards++;
     if (safety_req.valid) begin
       safety_rsp.valid <= 1'b1;
       safety_rsp.rdata <= {20'h5AFE0, safety_req.addr};
@@ -366,6 +381,8 @@ module tb;
   int unsigned cb_reads = 0;
 
   bit always_ready = 1'b0;
+  bit hold_done = 1'b0;
+  localparam int unsigned StOrder = 9;
   int unsigned admit_order[$];
   int unsigned expected_order[$] = '{3, 3, 0, 1, 0, 1};
 
@@ -420,6 +437,15 @@ module tb;
           e.tag.land = c.tag.land;
           if (c !== e) fail($sformatf("snapshot read ring %0d: %p, expected %p", r, c, e));
         end
+      end else if (c.tag.stream == StreamSelfTest) begin
+        hd_rd_cmd_t e;
+        if (expect_st_snap.size() == 0) begin
+          fail("unexpected self-test snapshot read");
+        end else begin
+          e = expect_st_snap.pop_front();
+          e.tag.land = c.tag.land;
+          if (c !== e) fail($sformatf("self-test snapshot read: %p, expected %p", c, e));
+        end
       end else if (c.tag.stream == StreamCodebook) begin
         cb_reads++;
         if (c.tag.exp_len != 16'(Cfg.BankCodewords * Cfg.NumCh * 4))
@@ -455,8 +481,17 @@ module tb;
       int unsigned r;
       r = job.ring;
       jobs_seen++;
-      admit_order.push_back(r);
-      if (expect_job[r].size() == 0) begin
+      admit_order.push_back(job.self_test ? StOrder : r);
+      if (job.self_test) begin
+        if (expect_st_job.size() == 0) begin
+          fail("unexpected self-test job");
+        end else begin
+          e = expect_st_job.pop_front();
+          e.slot = job.slot;
+          if (job !== e)
+            fail($sformatf("self-test job\n  got      %s\n  expected %s", job_str(job), job_str(e)));
+        end
+      end else if (expect_job[r].size() == 0) begin
         fail($sformatf("unexpected job on ring %0d", r));
       end else begin
         e = expect_job[r].pop_front();
@@ -544,7 +579,8 @@ module tb;
   hd_wr_cmd_t done_q[$];
 
   always @(posedge clk) begin
-    if (rst_n && result_valid && result_ready) rec_expect[result_job.ring].push_back(result_job);
+    if (rst_n && result_valid && result_ready && !result_job.self_test)
+      rec_expect[result_job.ring].push_back(result_job);
   end
 
   always @(posedge clk) begin
@@ -576,6 +612,7 @@ module tb;
       wait (done_q.size() != 0);
       c = done_q.pop_front();
       repeat ($urandom_range(1, 10)) @(posedge clk);
+      while (hold_done) @(posedge clk);
       wr_done_valid <= 1'b1;
       wr_done.ring <= c.ring;
       wr_done.tag <= c.tag;
@@ -593,11 +630,29 @@ module tb;
   // engine clears and record retry faults
   int unsigned clear_pulses = 0;
   int unsigned retry_pulses = 0;
+  int unsigned prog_pulses = 0;
+  int unsigned st_admits = 0;
 
   always @(posedge clk) begin
     if (rst_n && clear) clear_pulses++;
     if (rst_n && jobs_fault.rec_retry) retry_pulses++;
+    if (rst_n && jobs_fault.prog_error) prog_pulses++;
   end
+
+  // the safety unit withdraws a self-test once it is admitted
+  always @(posedge clk) begin
+    if (rst_n && st_admit) begin
+      if (!st_pending) fail("self-test admitted while not pending");
+      st_pending <= 1'b0;
+      st_admits++;
+    end
+  end
+
+  task automatic check_prog(string step, logic [31:0] bits, int unsigned pulses);
+    rd_check(RegProgError, bits);
+    if (prog_pulses != pulses)
+      fail($sformatf("%s: %0d programming error pulses, expected %0d", step, prog_pulses, pulses));
+  endtask
 
   task automatic check_pulses(string step, int unsigned clears, int unsigned retries);
     if (clear_pulses != clears)
@@ -630,6 +685,59 @@ module tb;
     wr(ring_reg(ring, OffRecDataId), 32'hDA7A_0000 + ring);
     rec_id_model[ring] = 32'hDA7A_0000 + ring;
     wr(ring_reg(ring, OffRingCtrl), {level[2:0], 4'b0000});
+  endtask
+
+  // a self-test setup and the token and snapshot read it should give
+  task automatic place_st(hd_desc_t d);
+    hd_job_t t = '0;
+    hd_rd_cmd_t c = '0;
+    logic [7:0] f = expect_fault(d, E2eOk, 1'b0);
+    int unsigned exp_len = 4 * d.num_virt * d.num_snap;
+    if (f == 8'h41) f = 8'h00;
+    t.self_test = 1'b1;
+    t.fault = f;
+    t.num_ch = 5'(d.num_ch);
+    t.num_basis = 4'(d.num_basis);
+    t.num_angles = 3'(d.num_angles);
+    t.num_sub = 6'(d.num_sub);
+    t.num_snap = 7'(d.num_snap);
+    t.num_virt = 6'(d.num_virt);
+    t.bank = 2'(d.bank);
+    t.bank_held = f == 0;
+    t.cal_set = d.flags[0];
+    t.cal_held = f == 0;
+    t.fb_en = d.flags[1];
+    t.cw_count = 9'(d.cw_count);
+    t.thr_frac = d.thr_frac;
+    t.rank_frac = 16'h0100;
+    t.rank_floor = 20'h00040;
+    expect_st_job.push_back(t);
+    if (f == 0) begin
+      c.tag.stream = StreamSelfTest;
+      c.tag.exp_len = 16'(exp_len);
+      c.tag.skip_add = 8'(st_skip_model);
+      c.addr = {d.snap_addr_hi[7:0], d.snap_addr_lo};
+      c.beats = 10'((16 + exp_len + BusBytes - 1) / BusBytes);
+      expect_st_snap.push_back(c);
+      st_skip_model = 0;
+    end else begin
+      st_skip_model++;
+    end
+    st_desc <= d;
+  endtask
+
+  function automatic hd_desc_t st_good_desc(int unsigned bank);
+    hd_desc_t d = good_desc(3, 200);
+    d.tag = '0;
+    d.snap_addr_lo = 32'h00F0_0000;
+    d.bank = 8'(bank);
+    d.flags = 8'h1;
+    return d;
+  endfunction
+
+  task automatic wait_prefetched(int unsigned ring, int unsigned count);
+    logic [31:0] value;
+    do rd(ring_reg(ring, OffRingStatus), value); while (value[7:4] != 4'(count));
   endtask
 
   initial begin : main
@@ -718,6 +826,7 @@ module tb;
     rd_check(RegStatus, 32'h9);
     rd_check(RegBankStatus, bank_status());
     check_pulses("registers", 0, 0);
+    check_prog("registers", 32'h0, 0);
     $display("registers done");
 
     // ring 0: eight entries, mixed faults, ten descriptors so the completion ring fills
@@ -790,6 +899,7 @@ module tb;
     wr(12'h800, 32'h4000, 1'b0);
     wr(12'h9FC, 32'h4000, 1'b0);
     if (done_events[0] != 10 || done_events[1] != 6) fail("done events miscounted");
+    check_prog("rings", 32'h41, 4);
     $display("rings done");
 
     // a record that fails its retries stops ring 1, later records are dropped
@@ -933,6 +1043,132 @@ module tb;
     wait_cpl(2, 16'd8);
     if (cfg_rejects != 7) fail($sformatf("%0d configuration rejects, expected 7", cfg_rejects));
     $display("limits done");
+
+    check_prog("limits", 32'h51, 5);
+    wr(RegProgError, 32'h0000_0040);
+    rd_check(RegProgError, 32'h11);
+    wr(RegProgError, 32'hFFFF_FFFF);
+    rd_check(RegProgError, 32'h0);
+
+    // ring positions refused while the ring is disabled with a job in flight
+    hold_done = 1'b1;
+    for (int i = 8; i < 10; i++) place(2, i, good_desc(2, i), E2eOk);
+    wr(ring_reg(2, OffDescProd), 32'd10);
+    do rd(ring_reg(2, OffDescCons), value); while (value[15:0] != 16'd10);
+    wr(ring_reg(2, OffRingCtrl), 32'h0);
+    rd_check(ring_reg(2, OffRingStatus), 32'h0, 32'h7);
+    wr(ring_reg(2, OffDescCons), 32'd3, 1'b1);
+    wr(ring_reg(2, OffRecCounter), 32'd3, 1'b1);
+    wr(ring_reg(2, OffRingSize), 32'd5, 1'b1);
+    rd_check(ring_reg(2, OffDescCons), 32'd10);
+    rd_check(ring_reg(2, OffRingSize), 32'd4);
+    check_prog("ring not idle", 32'h4, 8);
+    hold_done = 1'b0;
+    wait_cpl(2, 16'd10);
+    rd_check(ring_reg(2, OffRingStatus), 32'h4, 32'h7);
+    wr(ring_reg(2, OffDescCons), 32'd10);
+    wr(ring_reg(2, OffRecCounter), rec_counter_model[2]);
+    rd_check(ring_reg(2, OffCplProd), 32'd10);
+    check_prog("ring idle", 32'h4, 8);
+    wr(RegProgError, 32'h4);
+
+    // self-test setup writes are refused while a self-test is pending or busy
+    st_forwards = 0;
+    st_busy <= 1'b1;
+    wr(RegStAddrLo, 32'h100, 1'b1);
+    wr(RegStExpSig, 32'h1, 1'b1);
+    wr(RegStCtrl, 32'h0);
+    wr(RegStPass, 32'h0);
+    rd_check(RegStShape, {20'h5AFE0, RegStShape});
+    if (st_forwards != 3) fail($sformatf("%0d self-test accesses forwarded, expected 3", st_forwards));
+    check_prog("self-test busy", 32'h20, 10);
+    st_busy <= 1'b0;
+    wr(RegStAddrLo, 32'h100);
+    wr(RegStExpSig, 32'h1);
+    if (st_forwards != 5) fail($sformatf("%0d self-test accesses forwarded, expected 5", st_forwards));
+    begin
+      logic [31:0] unused;
+      logic err;
+      apb_access(RegProgError, 1'b1, 32'h0000_2020, unused, err, 4'b0010);
+      if (err) fail("PROG_ERROR byte write refused");
+    end
+    rd_check(RegProgError, 32'h20);
+    wr(RegProgError, 32'h20);
+    check_prog("cleared", 32'h0, 10);
+    $display("refused writes done");
+
+    // an eligible self-test is admitted ahead of waiting rings
+    wr(RegCtrl, 32'h0);
+    always_ready = 1'b1;
+    for (int r = 0; r < 2; r++) begin
+      for (int i = 2; i < 4; i++) place(r, i, good_desc(r, i), E2eOk);
+      wr(ring_reg(r, OffDescProd), 32'd4);
+      wr(ring_reg(r, OffRingCtrl), 32'h11);
+    end
+    wait_prefetched(0, 2);
+    wait_prefetched(1, 2);
+    place_st(st_good_desc(0));
+    st_pending <= 1'b1;
+    repeat (10) @(posedge clk);
+    admit_order.delete();
+    wr(RegCtrl, 32'h1);
+    wait_cpl(0, 16'd4);
+    wait_cpl(1, 16'd4);
+    if (admit_order.size() != 5 || admit_order[0] != StOrder)
+      fail($sformatf("admission order with a self-test %p", admit_order));
+    if (st_admits != 1 || st_pending) fail("self-test not admitted once");
+    $display("eligible self-test done");
+
+    // a self-test on an invalid bank waits and the rings run on
+    place_st(st_good_desc(InvalidBank));
+    expect_st_job.delete();
+    expect_st_snap.delete();
+    st_pending <= 1'b1;
+    for (int i = 4; i < 6; i++) place(0, i, good_desc(0, i), E2eOk);
+    wr(ring_reg(0, OffDescProd), 32'd6);
+    wait_cpl(0, 16'd6);
+    if (st_admits != 1 || !st_pending) fail("self-test on an invalid bank was admitted");
+    place_st(st_good_desc(InvalidBank));
+    bank_state[InvalidBank] = BankValid;
+    wait (st_admits == 2);
+    @(posedge clk);
+    bank_state[InvalidBank] = BankInvalid;
+    $display("ineligible self-test done");
+
+    // a queued load of the self-test's bank keeps it pending
+    wr(RegCbCmd, 32'h8000_0000);
+    place_st(st_good_desc(0));
+    expect_st_job.delete();
+    expect_st_snap.delete();
+    st_pending <= 1'b1;
+    repeat (200) @(posedge clk);
+    if (st_admits != 2) fail("self-test admitted while its bank had a load queued");
+    place_st(st_good_desc(0));
+    wait (load_req_valid);
+    load_req_ready <= 1'b1;
+    @(posedge clk);
+    load_req_ready <= 1'b0;
+    wait (st_admits == 3);
+    rd_check(RegCbCmd, 32'h0000_0000, 32'h4000_0003);
+    $display("self-test behind a load done");
+
+    // a setup that breaks a rule is admitted at once, poisoned, whatever its bank
+    begin
+      hd_desc_t d;
+      d = st_good_desc(InvalidBank);
+      d.num_basis = d.num_ch + 8'd1;
+      cfg_rejects = 0;
+      place_st(d);
+      st_pending <= 1'b1;
+      wait (st_admits == 4);
+      place_st(st_good_desc(0));
+      st_pending <= 1'b1;
+      wait (st_admits == 5);
+      repeat (100) @(posedge clk);
+      if (cfg_rejects != 1) fail($sformatf("%0d configuration rejects, expected 1", cfg_rejects));
+      if (expect_st_job.size() != 0 || expect_st_snap.size() != 0) fail("self-test traffic missing");
+    end
+    $display("poisoned self-test done");
 
     repeat (20) @(posedge clk);
     check_pulses("end", 1, 1);

@@ -21,7 +21,9 @@ verilator --binary --timing --assert \
   "$root/rtl/lint.vlt" \
   "$root/rtl/pkg/hd_pkg.sv" \
   "$root/rtl/pkg/hd_reg_pkg.sv" \
+  "$root/rtl/common/hd_crc32.sv" \
   "$root/rtl/safety/hd_safety_watchdog.sv" \
+  "$root/rtl/safety/hd_safety_st.sv" \
   "$root/rtl/safety/hd_safety.sv" \
   "$root/rtl/alive/hd_alive.sv" \
   "$root/dv/unit/safety/tb_safety.sv" > "$out/build.log" 2>&1 || {

@@ -85,6 +85,21 @@ module tb;
   logic safe_state;
   logic [NumRings-1:0] poison_rings;
 
+  // self-test job
+  logic st_pending;
+  logic st_busy;
+  hd_desc_t st_desc;
+  logic st_admit;
+  logic score_valid;
+  logic score_ready;
+  logic score_self_test;
+  logic [ScoreW-1:0] score;
+  logic result_valid;
+  logic result_ready;
+  hd_job_t result_job;
+  hd_peak_t [Cfg.NumAngles-1:0] result_peaks;
+  logic [2:0] result_count;
+
   always #1 clk = ~clk;
 
   hd_safety #(
@@ -103,6 +118,19 @@ module tb;
       .stage_mon_i       (stage_mon),
       .watchdog_bound_i  (watchdog_bound),
       .done_event_i      (done_event),
+      .st_pending_o      (st_pending),
+      .st_busy_o         (st_busy),
+      .st_desc_o         (st_desc),
+      .st_admit_i        (st_admit),
+      .score_valid_i     (score_valid),
+      .score_ready_i     (score_ready),
+      .score_self_test_i (score_self_test),
+      .score_i           (score),
+      .result_valid_i    (result_valid),
+      .result_ready_i    (result_ready),
+      .result_job_i      (result_job),
+      .result_peaks_i    (result_peaks),
+      .result_count_i    (result_count),
       .alive_cfg_o       (alive_cfg),
       .own_alive_period_o(own_period),
       .own_alive_hold_o  (own_hold),
@@ -209,6 +237,16 @@ module tb;
     done_event = '0;
     alive_strobe = '0;
     clear = 1'b0;
+    st_admit = 1'b0;
+    score_valid = 1'b0;
+    score_ready = 1'b0;
+    score_self_test = 1'b0;
+    score = '0;
+    result_valid = 1'b0;
+    result_ready = 1'b0;
+    result_job = '0;
+    result_peaks = '0;
+    result_count = '0;
   endtask
 
   task automatic reg_access(bit write, logic [11:0] addr, logic [31:0] wdata,
@@ -282,6 +320,7 @@ module tb;
       FsEccCorr: cb_fault.ecc_corr = 1'b1;
       FsEccUncorr: cb_fault.ecc_uncorr = 1'b1;
       FsCfgReject: jobs_fault.cfg_reject = 1'b1;
+      FsProgError: jobs_fault.prog_error = 1'b1;
       default: $fatal(1, "source %0d cannot be pulsed directly", source);
     endcase
     if (source <= FsE2eResync) e2e_fault.stream = stream;
@@ -308,7 +347,7 @@ module tb;
   endtask
 
   task automatic clear_all_status();
-    reg_write(RegFaultStatus, 32'hFFFFF);
+    reg_write(RegFaultStatus, 32'h1F_FFFF);
     reg_write(RegIrqStatus, 32'h10F);
     for (int s = 0; s < NumAlive; s++) reg_write(alive_reg(s, OffAliveStatus), 32'hF);
     tick(3);
@@ -324,15 +363,22 @@ module tb;
   task automatic test_reset_values();
     $display("test: reset values");
     reg_expect(RegFaultStatus, 32'h0);
-    reg_expect(RegFaultEnable, 32'hFFFFF);
+    reg_expect(RegFaultEnable, 32'h1F_FFFF);
     reg_expect(RegFaultClass0, 32'h5545_5555);
-    reg_expect(RegFaultClass1, 32'h55);
+    reg_expect(RegFaultClass1, 32'h155);
     reg_expect(RegFaultFirst, 32'h0);
     reg_expect(RegIrqStatus, 32'h0);
     reg_expect(RegIrqEnable, 32'h0);
     reg_expect(RegPoisonRings, 32'h0);
     reg_expect(RegOwnAlive, 32'd1000);
     reg_expect(RegSafeStatus, 32'h0);
+    reg_expect(RegEccCorr, 32'h0);
+    reg_expect(RegEccUncorr, 32'h0);
+    reg_expect(RegEccLast, 32'h0);
+    reg_expect(RegStCtrl, 32'h0);
+    reg_expect(RegStInterval, 32'd450_000);
+    for (logic [11:0] a = RegStAddrLo; a <= RegStOverrun; a += 12'h4) reg_expect(a, 32'h0);
+    check(!st_pending && !st_busy && st_desc == '0, "self-test outputs after reset");
     for (int s = 0; s < NumAlive; s++) begin
       reg_expect(alive_reg(s, OffAliveCtrl), 32'h100);
       reg_expect(alive_reg(s, OffAliveWinMin), 32'h0);
@@ -346,8 +392,15 @@ module tb;
   task automatic test_register_errors();
     logic [31:0] rdata;
     $display("test: register errors");
-    reg_expect_error(1'b0, 12'h428, '0);
+    reg_expect_error(1'b0, 12'h434, '0);
     reg_expect_error(1'b1, 12'h43C, 32'h1);
+    reg_expect_error(1'b1, RegEccLast, 32'h1);
+    reg_expect_error(1'b1, RegStLastSig, 32'h1);
+    reg_expect_error(1'b1, RegStStatus, 32'h1);
+    reg_expect_error(1'b1, RegStInterval, 32'h0);
+    reg_expect_error(1'b0, RegStOverrun + 12'h4, '0);
+    reg_expect_error(1'b0, RegStCtrl + 12'h2, '0);
+    reg_expect(RegStInterval, 32'd450_000);
     reg_expect_error(1'b0, 12'h480, '0);
     reg_expect_error(1'b0, 12'h4FC, '0);
     reg_expect_error(1'b0, 12'h402, '0);
@@ -358,10 +411,10 @@ module tb;
     reg_expect_error(1'b1, RegOwnAlive, 32'hFF00_0000);
     reg_expect(RegOwnAlive, 32'd1000);
     reg_write(RegFaultEnable, 32'hFFFF_FFFF);
-    reg_expect(RegFaultEnable, 32'hFFFFF);
+    reg_expect(RegFaultEnable, 32'h1F_FFFF);
     reg_write(RegFaultClass1, 32'hFFFF_FFAA);
-    reg_expect(RegFaultClass1, 32'hAA);
-    reg_write(RegFaultClass1, 32'h55);
+    reg_expect(RegFaultClass1, 32'h3AA);
+    reg_write(RegFaultClass1, 32'h155);
     reg_write(alive_reg(2, OffAliveCtrl), 32'hFFFF_FFFF);
     reg_expect(alive_reg(2, OffAliveCtrl), 32'hFF01);
     reg_write(alive_reg(2, OffAliveCtrl), 32'h100);
@@ -451,13 +504,13 @@ module tb;
     check(fault_pair == FaultPairIdle && !safe_state, "class 0 reacted");
     clear_all_status();
 
-    reg_write(RegFaultEnable, 32'hFFFFF & ~(32'h1 << FsAxiWrite));
+    reg_write(RegFaultEnable, 32'h1F_FFFF & ~(32'h1 << FsAxiWrite));
     fire(FsAxiWrite);
     tick(4);
     reg_expect(RegFaultStatus, 32'h0);
     reg_expect(RegIrqStatus, 32'h0);
     check(fault_pair == FaultPairIdle, "disabled source reacted");
-    reg_write(RegFaultEnable, 32'hFFFFF);
+    reg_write(RegFaultEnable, 32'h1F_FFFF);
 
     reg_write(RegFaultClass0, 32'h5545_5555 | (32'h3 << (2 * FsEccUncorr)));
     fire(FsEccUncorr);
@@ -475,7 +528,7 @@ module tb;
     reg_write(RegFaultClass0, 32'h5545_5555);
     clear_all_status();
 
-    reg_write(RegFaultClass1, 32'h55 | (32'h2 << (2 * (FsCfgReject - 16))));
+    reg_write(RegFaultClass1, 32'h155 | (32'h2 << (2 * (FsCfgReject - 16))));
     fire(FsCfgReject);
     tick(3);
     check(fault_pair == FaultPairFault && safe_state, "class 2 did not enter the safe state");
@@ -500,7 +553,7 @@ module tb;
     check(safe_state, "clear beat a same-cycle class 2 event");
     engine_clear();
     tick(2);
-    reg_write(RegFaultClass1, 32'h55);
+    reg_write(RegFaultClass1, 32'h155);
     clear_all_status();
 
     // raising the class of a bit that is already set
@@ -528,7 +581,7 @@ module tb;
     reg_expect(RegFaultFirst, 32'h8000_0000 | (32'd7 << 8) | FsE2eLength);
     reg_write(RegFaultStatus, 32'h1 << FsE2eLength);
     reg_expect(RegFaultFirst, 32'h8000_0000 | (32'd7 << 8) | FsE2eLength);
-    reg_write(RegFaultStatus, 32'hFFFFF);
+    reg_write(RegFaultStatus, 32'h1F_FFFF);
     reg_expect(RegFaultFirst, 32'h0);
 
     fire(FsAxiStray);
@@ -540,10 +593,10 @@ module tb;
 
     // a clear that meets a new event keeps the capture
     pulse_source(FsCbLoad);
-    reg_write(RegFaultStatus, 32'hFFFFF);
+    reg_write(RegFaultStatus, 32'h1F_FFFF);
     release_sources();
     reg_expect(RegFaultFirst, 32'h8000_0000 | (32'd9 << 8) | FsAxiStray);
-    reg_write(RegFaultStatus, 32'hFFFFF);
+    reg_write(RegFaultStatus, 32'h1F_FFFF);
     reg_expect(RegFaultFirst, 32'h0);
     fire(FsCbLoad);
     tick(2);
@@ -875,6 +928,343 @@ module tb;
     test_reset_values();
   endtask
 
+  // codebook ECC counts and the last word
+  task automatic ecc_pulse(bit uncorr, logic [1:0] bank, logic [8:0] addr);
+    cb_fault.ecc_corr = !uncorr;
+    cb_fault.ecc_uncorr = uncorr;
+    cb_fault.ecc_bank = bank;
+    cb_fault.ecc_addr = addr;
+    tick();
+    cb_fault = '0;
+  endtask
+
+  task automatic test_ecc();
+    logic [31:0] rdata;
+    bit error;
+    $display("test: ECC counts");
+    clear_all_status();
+    reg_expect(RegEccCorr, 32'd2);
+    reg_expect(RegEccUncorr, 32'd1);
+    reg_write(RegEccCorr, 32'h0);
+    reg_write(RegEccUncorr, 32'h0);
+    ecc_pulse(1'b0, 2'd2, 9'h1A5);
+    reg_expect(RegEccCorr, 32'd1);
+    reg_expect(RegEccLast, 32'h8002_01A5);
+    for (int i = 0; i < 3; i++) ecc_pulse(1'b0, 2'd0, 9'(i));
+    reg_expect(RegEccCorr, 32'd4);
+    reg_expect(RegEccUncorr, 32'd0);
+    ecc_pulse(1'b1, 2'd1, 9'h007);
+    reg_expect(RegEccUncorr, 32'd1);
+    reg_expect(RegEccLast, 32'hC001_0007);
+    reg_expect(RegFaultStatus, (32'h1 << FsEccCorr) | (32'h1 << FsEccUncorr));
+
+    // the counts ignore the enables, a write clears, a same-cycle word counts after the clear
+    reg_write(RegFaultEnable, 32'h1F_FFFF & ~(32'h1 << FsEccCorr));
+    ecc_pulse(1'b0, 2'd3, 9'h1FF);
+    reg_expect(RegEccCorr, 32'd5);
+    reg_write(RegFaultEnable, 32'h1F_FFFF);
+    reg_write(RegEccCorr, 32'h1234);
+    reg_expect(RegEccCorr, 32'd0);
+    reg_expect(RegEccUncorr, 32'd1);
+    reg_expect(RegEccLast, 32'h8003_01FF);
+    cb_fault.ecc_uncorr = 1'b1;
+    cb_fault.ecc_addr = 9'h010;
+    reg_access(1'b1, RegEccUncorr, 32'h0, rdata, error);
+    cb_fault = '0;
+    check(!error, "ECC_UNCORR write refused");
+    reg_expect(RegEccUncorr, 32'd1);
+    reg_expect(RegEccLast, 32'hC000_0010);
+    engine_clear();
+    reg_expect(RegEccUncorr, 32'd1);
+    reg_write(RegEccUncorr, 32'h0);
+    reg_expect(RegEccUncorr, 32'd0);
+    clear_all_status();
+  endtask
+
+  task automatic test_prog_error();
+    $display("test: programming error source");
+    clear_all_status();
+    fire(FsProgError);
+    tick(3);
+    reg_expect(RegFaultStatus, 32'h1 << FsProgError);
+    reg_expect(RegFaultFirst, 32'h8000_0000 | FsProgError);
+    check(fault_pair == FaultPairFault && !safe_state, "programming error reaction");
+    clear_all_status();
+    tick(2);
+    check(fault_pair == FaultPairIdle, "fault pair kept after the clear");
+  endtask
+
+  // self-test timer, requests and the engine clear
+  function automatic logic [31:0] st_status(bit pending, bit busy, int outcome, logic [7:0] fault);
+    return {16'b0, fault, 4'b0, 2'(outcome), busy, pending};
+  endfunction
+
+  task automatic admit_self_test();
+    check(st_pending, "admission without a pending self-test");
+    st_admit = 1'b1;
+    tick();
+    st_admit = 1'b0;
+  endtask
+
+  task automatic test_st_timer();
+    longint start;
+    longint seen;
+    int unsigned interval = 40;
+    $display("test: self-test timer");
+    clear_all_status();
+    reg_write(RegStInterval, interval);
+    reg_expect(RegStInterval, interval);
+    tick(3 * interval);
+    check(!st_pending, "expiry with the timer disabled");
+
+    // first expiry exactly one interval after the enable
+    reg_write(RegStCtrl, 32'h1);
+    start = cycle;
+    seen  = -1;
+    while (seen < 0 && cycle < start + 4 * interval) begin
+      if (st_pending) seen = cycle;
+      else tick();
+    end
+    check(seen - start == longint'(interval), $sformatf(
+          "first expiry after %0d cycles, interval %0d", seen - start, interval));
+    reg_expect(RegStStatus, st_status(1, 0, 0, 0));
+    check(st_busy, "pending self-test not busy");
+
+    // expiries while pending are overruns
+    wait_until(start + 3 * interval + 2);
+    reg_expect(RegStOverrun, 32'd2);
+    admit_self_test();
+    reg_expect(RegStStatus, st_status(0, 1, 0, 0));
+    check(!st_pending && st_busy, "admitted self-test outputs");
+    wait_until(start + 4 * interval + 2);
+    reg_expect(RegStOverrun, 32'd3);
+    reg_write(RegStCtrl, 32'h0);
+    reg_write(RegStCtrl, 32'h2);
+    reg_expect(RegStOverrun, 32'd4);
+    reg_expect(RegStCtrl, 32'h0);
+
+    // the engine clear drops a busy self-test without an outcome
+    engine_clear();
+    reg_expect(RegStStatus, st_status(0, 0, 0, 0));
+    check(!st_busy, "busy after the engine clear");
+    reg_expect(RegStPass, 32'd0);
+    reg_expect(RegStMismatch, 32'd0);
+    reg_expect(RegStSkip, 32'd0);
+
+    // trigger, a second trigger, cancel, and trigger with cancel
+    reg_write(RegStCtrl, 32'h2);
+    reg_expect(RegStStatus, st_status(1, 0, 0, 0));
+    reg_write(RegStCtrl, 32'h2);
+    reg_expect(RegStOverrun, 32'd5);
+    engine_clear();
+    reg_expect(RegStStatus, st_status(1, 0, 0, 0));
+    reg_write(RegStCtrl, 32'h4);
+    reg_expect(RegStStatus, st_status(0, 0, 0, 0));
+    check(!st_pending && !st_busy, "cancel left the self-test pending");
+    reg_write(RegStCtrl, 32'h6);
+    reg_expect(RegStStatus, st_status(0, 0, 0, 0));
+    reg_expect(RegStOverrun, 32'd5);
+
+    // expiries at a short interval while pending
+    reg_write(RegStCtrl, 32'h2);
+    reg_write(RegStInterval, 3);
+    reg_write(RegStCtrl, 32'h1);
+    tick(5);
+    reg_write(RegStCtrl, 32'h0);
+    reg_expect(RegStStatus, st_status(1, 0, 0, 0));
+    reg_write(RegStCtrl, 32'h4);
+    reg_write(RegStOverrun, 32'h0);
+    reg_expect(RegStOverrun, 32'd0);
+
+    // an expiry meeting a trigger, then a cancel, in one cycle
+    reg_write(RegStInterval, 32'd30);
+    reg_write(RegStCtrl, 32'h1);
+    start = cycle;
+    wait_until(start + 29);
+    reg_write(RegStCtrl, 32'h3);
+    reg_expect(RegStStatus, st_status(1, 0, 0, 0));
+    reg_expect(RegStOverrun, 32'd1);
+    wait_until(start + 59);
+    reg_write(RegStCtrl, 32'h5);
+    reg_expect(RegStStatus, st_status(1, 0, 0, 0));
+    reg_expect(RegStOverrun, 32'd1);
+    reg_write(RegStCtrl, 32'h4);
+    reg_expect(RegStStatus, st_status(0, 0, 0, 0));
+    reg_write(RegStOverrun, 32'h0);
+    reg_write(RegStInterval, 32'd450_000);
+    reg_expect(RegFaultStatus, 32'h0);
+  endtask
+
+  // signature model: zlib CRC-32 over the score bytes and record payload bytes 8 to 47
+  function automatic logic [31:0] crc32_bytes(byte unsigned data[$]);
+    logic [31:0] crc = 32'hFFFF_FFFF;
+    foreach (data[i]) begin
+      crc ^= 32'(data[i]);
+      repeat (8) crc = crc[0] ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
+    end
+    return ~crc;
+  endfunction
+
+  function automatic void push_le(ref byte unsigned data[$], input logic [31:0] value,
+                                  input int bytes);
+    for (int b = 0; b < bytes; b++) data.push_back(value[8*b+:8]);
+  endfunction
+
+  logic [ScoreW-1:0] st_scores[$];
+
+  function automatic logic [31:0] expected_signature(hd_job_t job, hd_peak_t [Cfg.NumAngles-1:0] peaks,
+                                                     int count);
+    byte unsigned data[$];
+    logic [7:0] edges = '0;
+    foreach (st_scores[i]) push_le(data, st_scores[i], 4);
+    for (int p = 0; p < count; p++) edges[p] = peaks[p].edge_flag;
+    data.push_back(8'(job.rank));
+    data.push_back(8'(count));
+    data.push_back(job.exponent);
+    data.push_back(edges);
+    push_le(data, 32'h0, 4);
+    for (int p = 0; p < 4; p++) begin
+      if (p < count) begin
+        push_le(data, 32'(peaks[p].index), 2);
+        push_le(data, 32'(peaks[p].offset), 2);
+        push_le(data, peaks[p].score, 4);
+      end else begin
+        push_le(data, 32'h0, 4);
+        push_le(data, 32'h0, 4);
+      end
+    end
+    return crc32_bytes(data);
+  endfunction
+
+  // one self-test job through the score stream and the result port
+  task automatic run_self_test(int unsigned seed, logic [7:0] fault, output logic [31:0] signature,
+                               output longint finish);
+    int unsigned state = seed;
+    int count;
+    hd_job_t job = '0;
+    hd_peak_t [Cfg.NumAngles-1:0] peaks;
+    longint handshake;
+    reg_write(RegStCtrl, 32'h2);
+    admit_self_test();
+    st_scores.delete();
+    for (int i = 0; i < 40; i++) begin
+      state = state * 1103515245 + 12345;
+      score = 32'(state) ^ 32'(i << 20);
+      score_self_test = state[3:0] != 4'd0;
+      score_valid = state[6:4] != 3'd0;
+      score_ready = state[9:7] != 3'd0;
+      if (score_valid && score_ready && score_self_test) st_scores.push_back(score);
+      tick();
+    end
+    score_valid = 1'b0;
+    tick(20);
+    state = state * 1103515245 + 12345;
+    count = int'(state[5:4]) % (Cfg.NumAngles + 1);
+    job.self_test = 1'b1;
+    job.fault = fault;
+    job.rank = 4'(state[11:8]);
+    job.exponent = -8'sd3;
+    job.tag = 32'hFFFF_FFFF;
+    job.ring_idx = 16'hBEEF;
+    for (int p = 0; p < Cfg.NumAngles; p++) begin
+      state = state * 1103515245 + 12345;
+      peaks[p].index = CodeIdxW'(state);
+      peaks[p].offset = 16'(state >> 10);
+      peaks[p].score = 32'(state) * 7;
+      peaks[p].edge_flag = state[3];
+    end
+    signature = expected_signature(job, peaks, count);
+
+    // a non-self-test result and a result without ready are ignored
+    result_job = job;
+    result_job.self_test = 1'b0;
+    result_valid = 1'b1;
+    result_ready = 1'b1;
+    tick();
+    result_job = job;
+    result_peaks = peaks;
+    result_count = 3'(count);
+    result_ready = 1'b0;
+    tick(3);
+    result_ready = 1'b1;
+    tick();
+    handshake = cycle - 1;
+    result_valid = 1'b0;
+    result_ready = 1'b0;
+    result_peaks = '0;
+    result_count = '0;
+    while (st_busy && cycle < handshake + 40) tick();
+    finish = cycle - 1;
+    check(finish - handshake <= 16, $sformatf("outcome %0d cycles after the result", finish - handshake));
+  endtask
+
+  task automatic test_st_signature(int unsigned seed);
+    logic [31:0] signature;
+    logic [31:0] again;
+    logic [31:0] rdata;
+    longint finish;
+    byte unsigned check_value[$];
+    string text = "123456789";
+    $display("test: self-test signature");
+    foreach (text[i]) check_value.push_back(text[i]);
+    check(crc32_bytes(check_value) == 32'hCBF4_3926, "signature model check value");
+    clear_all_status();
+
+    // setup registers reach the job fields
+    reg_write(RegStAddrLo, 32'h1234_5640);
+    reg_write(RegStAddrHi, 32'hFFFF_FF9A);
+    reg_write(RegStShape, 32'h0104_0810);
+    reg_write(RegStShape2, 32'h0210_2040);
+    reg_write(RegStCodebook, 32'h4000_0100);
+    reg_write(RegStExpSig, 32'h0);
+    reg_expect(RegStAddrHi, 32'h9A);
+    check(st_desc.snap_addr_lo == 32'h1234_5640 && st_desc.snap_addr_hi == 32'h9A &&
+          st_desc.num_ch == 8'h10 && st_desc.num_basis == 8'h08 && st_desc.num_angles == 8'h04 &&
+          st_desc.num_sub == 8'h01 && st_desc.num_snap == 8'h40 && st_desc.num_virt == 8'h20 &&
+          st_desc.bank == 8'h10 && st_desc.flags == 8'h02 && st_desc.cw_count == 16'h0100 &&
+          st_desc.thr_frac == 16'h4000 && st_desc.tag == '0 && st_desc.reserved == '0,
+          "self-test fields");
+
+    // first run against a zero expectation, then the known answer
+    run_self_test(seed + 11, FaultNone, signature, finish);
+    reg_expect(RegStLastSig, signature);
+    reg_expect(RegStStatus, st_status(0, 0, 2, 0));
+    reg_expect(RegStMismatch, 32'd1);
+    reg_expect(RegStPass, 32'd0);
+    reg_expect(RegFaultStatus, 32'h1 << FsStMismatch);
+    check(fault_pair == FaultPairFault, "mismatch did not raise the fault pair");
+    clear_all_status();
+    reg_write(RegStExpSig, signature);
+    run_self_test(seed + 11, FaultNone, again, finish);
+    check(again == signature, "the same job gave another signature");
+    reg_expect(RegStStatus, st_status(0, 0, 1, 0));
+    reg_expect(RegStPass, 32'd1);
+    reg_expect(RegStMismatch, 32'd1);
+    reg_expect(RegFaultStatus, 32'h0);
+
+    // a poisoned self-test is skipped and keeps the last signature
+    run_self_test(seed + 12, FaultSnapCrc, again, finish);
+    reg_expect(RegStStatus, st_status(0, 0, 3, FaultSnapCrc));
+    reg_expect(RegStSkip, 32'd1);
+    reg_expect(RegStMismatch, 32'd1);
+    reg_expect(RegStLastSig, signature);
+    reg_expect(RegFaultStatus, 32'h1 << FsStSkip);
+    clear_all_status();
+
+    // other data gives another signature and a mismatch
+    run_self_test(seed + 13, FaultNone, again, finish);
+    check(again != signature, "different scores gave the same signature");
+    reg_expect(RegStLastSig, again);
+    reg_expect(RegStMismatch, 32'd2);
+    reg_read(RegStStatus, rdata);
+    check(rdata == st_status(0, 0, 2, FaultSnapCrc), $sformatf("ST_STATUS %08h", rdata));
+    for (logic [11:0] a = RegStPass; a <= RegStOverrun; a += 12'h4) begin
+      reg_write(a, 32'hFFFF_FFFF);
+      reg_expect(a, 32'h0);
+    end
+    clear_all_status();
+  endtask
+
   int unsigned seed = 1;
 
   initial begin
@@ -904,6 +1294,10 @@ module tb;
     test_poison_and_irq();
     test_watchdog();
     test_own_counter();
+    test_ecc();
+    test_prog_error();
+    test_st_timer();
+    test_st_signature(seed);
     test_alive_random(seed);
     test_mid_reset();
 
