@@ -535,8 +535,9 @@ ST_INTERVAL cycles. Setting ENABLE and writing ST_INTERVAL restart the count,
 so the first expiry comes ST_INTERVAL cycles after the write. A write of
 TRIGGER has the effect of one expiry, whatever ENABLE holds. An expiry makes a
 self-test PENDING. An expiry or trigger in a cycle in which a self-test is
-already PENDING or BUSY is not queued but adds one to ST_OVERRUN, and two of
-them in one cycle make at most one self-test pending. CANCEL withdraws a
+already PENDING or BUSY is not queued but adds one to ST_OVERRUN. When an
+expiry and a trigger meet in a cycle with none pending or busy, one self-test
+becomes pending and the other adds one to ST_OVERRUN. CANCEL withdraws a
 PENDING self-test that has not been admitted, with no outcome counted, and a
 TRIGGER in the same write is ignored.
 
@@ -813,6 +814,7 @@ Self-test and a load of its bank                  A queued load keeps the self-t
 Timer expiry and a PENDING or BUSY self-test      ST_OVERRUN + 1, nothing is queued
 Count clear and a new event on that count         The count reads 1
 Setup register write and an expiry                The write takes effect and the self-test becomes pending with the new value
+CANCEL and an expiry in one cycle                 The pending self-test is withdrawn and the expiry makes a new one pending
 Record retry and later records of the ring        Later records may be written first. CPL_PROD waits for the retried one
 Engine reset and a record write in flight         The write completes on the bus. Its ring position is cleared
 RESYNC and an object of that stream in flight     An object whose header was checked before the RESYNC keeps that result. RESYNC wins over a table write in the same cycle
