@@ -223,7 +223,7 @@ module hd_jobs_regs
     else target = TargetLocal;
   end
 
-  assign cal_refused = acc_write_q && cal_busy_i[acc_addr_q[8]];
+  assign cal_refused = acc_write_q && (target == TargetCal) && cal_busy_i[acc_addr_q[8]];
   assign st_refused = acc_write_q && st_busy_i && (acc_addr_q >= RegStAddrLo) &&
       (acc_addr_q <= RegStExpSig) && (acc_addr_q[1:0] == 2'b00);
   assign in_global = acc_addr_q < RegStreamBase;
@@ -366,7 +366,7 @@ module hd_jobs_regs
       prdata_q   <= '0;
       fwd_wait_q <= 1'b0;
       if (acc_q) begin
-        if (((target == TargetSafety) && !st_refused) || ((target == TargetCal) && !cal_refused)) begin
+        if ((target != TargetLocal) && !st_refused && !cal_refused) begin
           fwd_wait_q   <= 1'b1;
           fwd_target_q <= target;
         end else if (target != TargetLocal) begin

@@ -489,7 +489,8 @@ module tb;
           e = expect_st_job.pop_front();
           e.slot = job.slot;
           if (job !== e)
-            fail($sformatf("self-test job\n  got      %s\n  expected %s", job_str(job), job_str(e)));
+            fail($sformatf("self-test job\n  got      %s\n  expected %s", job_str(job),
+                           job_str(e)));
         end
       end else if (expect_job[r].size() == 0) begin
         fail($sformatf("unexpected job on ring %0d", r));
@@ -1080,12 +1081,14 @@ module tb;
     wr(RegStCtrl, 32'h0);
     wr(RegStPass, 32'h0);
     rd_check(RegStShape, {20'h5AFE0, RegStShape});
-    if (st_forwards != 3) fail($sformatf("%0d self-test accesses forwarded, expected 3", st_forwards));
+    if (st_forwards != 3)
+      fail($sformatf("%0d self-test accesses forwarded, expected 3", st_forwards));
     check_prog("self-test busy", 32'h20, 10);
     st_busy <= 1'b0;
     wr(RegStAddrLo, 32'h100);
     wr(RegStExpSig, 32'h1);
-    if (st_forwards != 5) fail($sformatf("%0d self-test accesses forwarded, expected 5", st_forwards));
+    if (st_forwards != 5)
+      fail($sformatf("%0d self-test accesses forwarded, expected 5", st_forwards));
     begin
       logic [31:0] unused;
       logic err;
@@ -1166,7 +1169,8 @@ module tb;
       wait (st_admits == 5);
       repeat (100) @(posedge clk);
       if (cfg_rejects != 1) fail($sformatf("%0d configuration rejects, expected 1", cfg_rejects));
-      if (expect_st_job.size() != 0 || expect_st_snap.size() != 0) fail("self-test traffic missing");
+      if (expect_st_job.size() != 0 || expect_st_snap.size() != 0)
+        fail("self-test traffic missing");
     end
     $display("poisoned self-test done");
 

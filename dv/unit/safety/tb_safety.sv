@@ -1112,7 +1112,8 @@ module tb;
 
   logic [ScoreW-1:0] st_scores[$];
 
-  function automatic logic [31:0] expected_signature(hd_job_t job, hd_peak_t [Cfg.NumAngles-1:0] peaks,
+  function automatic logic [31:0] expected_signature(hd_job_t job,
+                                                     hd_peak_t [Cfg.NumAngles-1:0] peaks,
                                                      int count);
     byte unsigned data[$];
     logic [7:0] edges = '0;
@@ -1195,7 +1196,8 @@ module tb;
     result_count = '0;
     while (st_busy && cycle < handshake + 40) tick();
     finish = cycle - 1;
-    check(finish - handshake <= 16, $sformatf("outcome %0d cycles after the result", finish - handshake));
+    check(finish - handshake <= 16, $sformatf(
+          "outcome %0d cycles after the result", finish - handshake));
   endtask
 
   task automatic test_st_signature(int unsigned seed);
