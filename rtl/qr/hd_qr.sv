@@ -87,10 +87,12 @@ module hd_qr
   assign in_frame = (FrameW'(in_kb) + FrameW'(in_ch) > FrameW'(FrameMin))
       ? FrameW'(in_kb) + FrameW'(in_ch) : FrameW'(FrameMin);
   assign frame_end = (feed_elem_q == feed_frame_q - 1'b1);
-  // A job enters only with a shadow bank of its own, so the processors never wait for the output
-  // and the pipelines run without an enable.
+
+  // Only the last row of a job writes shadow rows, so it alone waits for a free shadow bank and
+  // the processors never wait for the output. Ready therefore depends on row_last_i.
   assign bank_free = !bank_reserved[next_bank_q];
-  assign row_ready_o = token_ready && (!feed_busy_q || frame_end) && (job_open_q || bank_free);
+  assign row_ready_o = token_ready && (!feed_busy_q || frame_end)
+      && (!row_last_i || faulty || bank_free);
   assign accept = row_valid_i && row_ready_o;
   assign load_row = accept && !faulty;
 
@@ -159,8 +161,8 @@ module hd_qr
         feed_floor_q <= row_job_i.rank_floor;
         feed_elem_q  <= '0;
         feed_frame_q <= in_frame;
-        if (row_first_i) begin
-          feed_bank_q <= next_bank_q;
+        feed_bank_q  <= next_bank_q;
+        if (row_last_i) begin
           next_bank_q <= !next_bank_q;
         end
       end else if (feed_busy_q) begin
@@ -212,7 +214,7 @@ module hd_qr
       .rst_ni        (rst_ni),
       .clear_i       (clear_i),
       .shadow_i      (shadow_wr),
-      .reserve_i     (load_row && row_first_i),
+      .reserve_i     (load_row && row_last_i),
       .reserve_bank_i(next_bank_q),
       .reserved_o    (bank_reserved),
       .token_valid_i (accept && row_last_i),
@@ -256,9 +258,9 @@ module hd_qr
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     accept && faulty |-> row_first_i && row_last_i);
 
-  a_reserve_first :
+  a_reserve_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    load_row && row_first_i |-> bank_free);
+    load_row && row_last_i |-> bank_free);
 
   a_feed_steps :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)

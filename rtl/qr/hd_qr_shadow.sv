@@ -87,7 +87,7 @@ module hd_qr_shadow
       end
     end
 
-    // a bank is held from the first row of its job until the last row of Q^H leaves
+    // a bank is held from the last basis row of its job until the last row of Q^H leaves
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         reserved_q[b] <= 1'b0;
