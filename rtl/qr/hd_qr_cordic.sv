@@ -4,6 +4,7 @@ module hd_qr_cordic
 #(
     parameter int unsigned TagW = 1,
     parameter bit ExtCtrl = 1'b0,
+    parameter bit HalfTurn = 1'b1,
     parameter int unsigned InFrac = 0,
     parameter int unsigned OutFrac = 0,
     localparam int unsigned InW = QrW + InFrac,
@@ -96,28 +97,38 @@ module hd_qr_cordic
   assign neg_o   = neg_q;
   assign ident_o = ident_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_valid[0] <= 1'b0;
-      stage_vec[0]   <= 1'b0;
-      stage_ident[0] <= 1'b0;
-      stage_tag[0]   <= '0;
-    end else if (clear_i) begin
-      stage_valid[0] <= 1'b0;
-      stage_vec[0]   <= 1'b0;
-      stage_ident[0] <= 1'b0;
-      stage_tag[0]   <= '0;
-    end else begin
-      stage_valid[0] <= valid_i;
-      stage_vec[0]   <= vec_i;
-      stage_ident[0] <= use_ident;
-      stage_tag[0]   <= tag_i;
+  // half-turn for a vectoring input with negative x
+  if (HalfTurn) begin : gen_half_turn
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stage_valid[0] <= 1'b0;
+        stage_vec[0]   <= 1'b0;
+        stage_ident[0] <= 1'b0;
+        stage_tag[0]   <= '0;
+      end else if (clear_i) begin
+        stage_valid[0] <= 1'b0;
+        stage_vec[0]   <= 1'b0;
+        stage_ident[0] <= 1'b0;
+        stage_tag[0]   <= '0;
+      end else begin
+        stage_valid[0] <= valid_i;
+        stage_vec[0]   <= vec_i;
+        stage_ident[0] <= use_ident;
+        stage_tag[0]   <= tag_i;
+      end
     end
-  end
 
-  always_ff @(posedge clk_i) begin
-    stage_x[0] <= use_neg ? -x_wide : x_wide;
-    stage_y[0] <= use_neg ? -y_wide : y_wide;
+    always_ff @(posedge clk_i) begin
+      stage_x[0] <= use_neg ? -x_wide : x_wide;
+      stage_y[0] <= use_neg ? -y_wide : y_wide;
+    end
+  end else begin : gen_no_half_turn
+    assign stage_valid[0] = valid_i;
+    assign stage_vec[0]   = vec_i;
+    assign stage_ident[0] = use_ident;
+    assign stage_tag[0]   = tag_i;
+    assign stage_x[0]     = x_wide;
+    assign stage_y[0]     = y_wide;
   end
 
   // micro-rotations
@@ -284,6 +295,12 @@ module hd_qr_cordic
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> !$isunknown(
       {x_o, y_o, tag_o}
   ));
+
+  // without the half-turn stage every vectoring input must have x >= 0
+  if (!HalfTurn) begin : gen_half_turn_check
+    a_no_half_turn :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> !use_neg);
+  end
 
   if (ExtCtrl) begin : gen_ext_check
     a_rotate_only :

@@ -7,7 +7,10 @@ package hd_qr_pkg;
   localparam int unsigned CordicGuard = 2;
   localparam int unsigned CordicFrac = 10;
   localparam int unsigned CordicW = QrW + CordicGuard + CordicFrac;
-  localparam int unsigned CordicLatency = CordicIters + 4;
+
+  // The Givens pipelines drop the half-turn stage, because their vectoring input x is a stored
+  // magnitude and never negative.
+  localparam int unsigned GivensLatency = CordicIters + 3;
 
   // The phase rotation hands its result to the Givens rotation with extra fraction bits, so an
   // element is rounded to the 20-bit word once per processor.
@@ -23,7 +26,7 @@ package hd_qr_pkg;
 
   // A stored entry is read one cycle ahead of its pipeline and written back from the pipeline
   // output, so the same entry of the next row may enter no earlier than this.
-  localparam int unsigned FrameMin = CordicLatency + 2;
+  localparam int unsigned FrameMin = GivensLatency + 2;
 
   // identity columns enter at a quarter of full scale
   localparam logic signed [QrW-1:0] IdentityValue = QrW'(1 << (QrW - 3));

@@ -154,9 +154,10 @@ module hd_qr_proc
 
   hd_qr_cordic #(
       .TagW   (TagW),
-      .ExtCtrl(1'b0),
-      .InFrac (PhaseFrac),
-      .OutFrac(0)
+      .ExtCtrl (1'b0),
+      .HalfTurn(1'b0),
+      .InFrac  (PhaseFrac),
+      .OutFrac (0)
   ) u_givens_re (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -183,9 +184,10 @@ module hd_qr_proc
   /* verilator lint_off PINCONNECTEMPTY */
   hd_qr_cordic #(
       .TagW   (1),
-      .ExtCtrl(1'b1),
-      .InFrac (PhaseFrac),
-      .OutFrac(0)
+      .ExtCtrl (1'b1),
+      .HalfTurn(1'b0),
+      .InFrac  (PhaseFrac),
+      .OutFrac (0)
   ) u_givens_im (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
