@@ -3,7 +3,7 @@ package hd_qr_pkg;
   import hd_pkg::*;
 
   // cordic word
-  localparam int unsigned CordicIters = 22;
+  localparam int unsigned CordicIters = 20;
   localparam int unsigned CordicGuard = 2;
   localparam int unsigned CordicFrac = 10;
   localparam int unsigned CordicW = QrW + CordicGuard + CordicFrac;
@@ -24,9 +24,10 @@ package hd_qr_pkg;
   // bits kept below the output LSB until the final rounding
   localparam int unsigned GainKeep = 6;
 
-  // A stored entry is read one cycle ahead of its pipeline and written back from the pipeline
-  // output, so the same entry of the next row may enter no earlier than this.
-  localparam int unsigned FrameMin = GivensLatency + 2;
+  // A stored entry is read one cycle ahead of its pipeline and taken from the pipeline output
+  // when it is written back in that cycle, so the same entry of the next row may enter no earlier
+  // than this.
+  localparam int unsigned FrameMin = GivensLatency + 1;
 
   // identity columns enter at a quarter of full scale
   localparam logic signed [QrW-1:0] IdentityValue = QrW'(1 << (QrW - 3));

@@ -88,9 +88,17 @@ module hd_qr_proc
   logic [AddrW-1:0] write_index;
   logic signed [QrW-1:0] read_re;
   logic signed [QrW-1:0] read_im;
+  logic signed [QrW-1:0] re_x;
+  logic signed [QrW-1:0] im_x;
+  logic wb_store;
+  logic bypass;
 
-  assign read_addr  = p1_tag.col - ColW'(Index);
+  assign read_addr = p1_tag.col - ColW'(Index);
   assign read_index = AddrW'(read_addr);
+
+  // An entry written back in the cycle it is read is taken from the write data, which saves one
+  // cycle of the frame.
+  assign bypass = wb_store && (write_addr == read_addr);
 
   always_comb begin
     read_re = '0;
@@ -100,6 +108,10 @@ module hd_qr_proc
         read_re = store_re[a];
         read_im = store_im[a];
       end
+    end
+    if (!p1_tag.first && bypass) begin
+      read_re = re_x;
+      read_im = im_x;
     end
   end
 
@@ -144,9 +156,7 @@ module hd_qr_proc
   logic re_valid;
   logic re_vec;
   hd_qr_tag_t re_tag;
-  logic signed [QrW-1:0] re_x;
   logic signed [QrW-1:0] re_y;
-  logic signed [QrW-1:0] im_x;
   logic signed [QrW-1:0] im_y;
   logic givens_neg;
   logic givens_ident;
@@ -212,7 +222,6 @@ module hd_qr_proc
   /* verilator lint_on PINCONNECTEMPTY */
 
   // write back
-  logic wb_store;
   logic wb_start;
   logic rdiag_ok;
   logic row_ok_q;
@@ -288,7 +297,7 @@ module hd_qr_proc
   assign floor_o = floor_wb_q;
 
 `ifndef SYNTHESIS
-  // every stored entry is written back before the next row reads it
+  // every stored entry is written back no later than the cycle in which the next row reads it
   logic [Depth-1:0] pending_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -308,7 +317,7 @@ module hd_qr_proc
 
   a_recurrence :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    p1_valid && !p1_tag.first && (read_addr < ColW'(Depth)) |-> !pending_q[read_index]);
+    p1_valid && !p1_tag.first && (read_addr < ColW'(Depth)) |-> !pending_q[read_index] || bypass);
 
   a_col_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
