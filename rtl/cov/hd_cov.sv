@@ -84,28 +84,14 @@ module hd_cov
   // lower-triangle entry of each MAC cell, row by row
   typedef logic [ChW-1:0] cell_map_t[Cells];
 
-  function automatic cell_map_t cell_row_map();
+  function automatic cell_map_t cell_map(bit column);
     cell_map_t map;
     int t;
     t = 0;
     for (int c = 0; c < Cells; c++) map[c] = '0;
     for (int i = 0; i < Cfg.NumCh; i++) begin
       for (int k = 0; k <= i; k++) begin
-        map[t] = ChW'(i);
-        t++;
-      end
-    end
-    return map;
-  endfunction
-
-  function automatic cell_map_t cell_col_map();
-    cell_map_t map;
-    int t;
-    t = 0;
-    for (int c = 0; c < Cells; c++) map[c] = '0;
-    for (int i = 0; i < Cfg.NumCh; i++) begin
-      for (int k = 0; k <= i; k++) begin
-        map[t] = ChW'(k);
+        map[t] = ChW'(column ? k : i);
         t++;
       end
     end
@@ -130,8 +116,8 @@ module hd_cov
     return table_out;
   endfunction
 
-  localparam cell_map_t CellRow = cell_row_map();
-  localparam cell_map_t CellCol = cell_col_map();
+  localparam cell_map_t CellRow = cell_map(1'b0);
+  localparam cell_map_t CellCol = cell_map(1'b1);
   localparam tri_table_t TriBase = tri_table();
   localparam slot_table_t SlotsFor = slot_table();
 
@@ -173,6 +159,8 @@ module hd_cov
   products_t [Macs-1:0] a2_prod_q;
   sum_t [Macs-1:0] a3_sum_q;
   acc_t [Cells-1:0] acc_q;
+  acc_t [Macs-1:0] acc_sum;
+  logic [Cells-1:0] acc_we;
   logic acc_busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -216,8 +204,14 @@ module hd_cov
     a1_slot_q  <= slot_q;
     a1_first_q <= proc_first_q;
     for (int m = 0; m < Macs; m++) begin
-      a1_xi_q[m] <= x_q[CellRow[32'(slot_q)*Macs+m]];
-      a1_xk_q[m] <= x_q[CellCol[32'(slot_q)*Macs+m]];
+      a1_xi_q[m] <= '0;
+      a1_xk_q[m] <= '0;
+      for (int s = 0; s < Slots; s++) begin
+        if (32'(slot_q) == s) begin
+          a1_xi_q[m] <= x_q[CellRow[s*Macs+m]];
+          a1_xk_q[m] <= x_q[CellCol[s*Macs+m]];
+        end
+      end
     end
 
     // x_i conj(x_k)
@@ -236,15 +230,32 @@ module hd_cov
       a3_sum_q[m].re <= SumW'(a2_prod_q[m].rr) + SumW'(a2_prod_q[m].ii);
       a3_sum_q[m].im <= SumW'(a2_prod_q[m].ir) - SumW'(a2_prod_q[m].ri);
     end
+  end
 
-    // accumulate, the first vector of a job overwrites
-    if (a3_valid_q) begin
-      for (int m = 0; m < Macs; m++) begin
-        acc_t base;
-        base = a3_first_q ? '0 : acc_q[CellW'(32'(a3_slot_q)*Macs+m)];
-        acc_q[CellW'(32'(a3_slot_q)*Macs+m)].re <= base.re + AccW'(a3_sum_q[m].re);
-        acc_q[CellW'(32'(a3_slot_q)*Macs+m)].im <= base.im + AccW'(a3_sum_q[m].im);
+  // accumulate, the first vector of a job overwrites
+  // Each lane finds its cell by comparing the slot with every slot number, as the operand
+  // select does, so no read index can leave the cell array, even for a slot code that the
+  // counter never takes.
+  always_comb begin
+    acc_we  = '0;
+    acc_sum = '0;
+    for (int m = 0; m < Macs; m++) begin
+      acc_t base;
+      base = '0;
+      for (int s = 0; s < Slots; s++) begin
+        if (a3_valid_q && (32'(a3_slot_q) == s)) begin
+          if (!a3_first_q) base = acc_q[s*Macs+m];
+          acc_we[s*Macs+m] = 1'b1;
+        end
       end
+      acc_sum[m].re = base.re + AccW'(a3_sum_q[m].re);
+      acc_sum[m].im = base.im + AccW'(a3_sum_q[m].im);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < Cells; c++) begin
+      if (acc_we[c]) acc_q[c] <= acc_sum[c%Macs];
     end
   end
 
@@ -335,6 +346,8 @@ module hd_cov
   logic [ChW-1:0] e2_row_q;
   logic [BasisW-1:0] e1_col_q;
   logic [BasisW-1:0] e2_col_q;
+  logic [ChW-1:0] e3_row_q;
+  logic [BasisW-1:0] e3_col_q;
   acc_t e2_entry_q;
   acc_t e2_mirror_q;
   logic e2_conj_q;
@@ -350,6 +363,7 @@ module hd_cov
       e1_last_q  <= 1'b0;
       e2_last_q  <= 1'b0;
       e3_last_q  <= 1'b0;
+      fin_q      <= 1'b0;
     end else if (clear_i) begin
       e1_valid_q <= 1'b0;
       e2_valid_q <= 1'b0;
@@ -357,6 +371,7 @@ module hd_cov
       e1_last_q  <= 1'b0;
       e2_last_q  <= 1'b0;
       e3_last_q  <= 1'b0;
+      fin_q      <= 1'b0;
     end else begin
       e1_valid_q <= ext_issue;
       e2_valid_q <= e1_valid_q;
@@ -364,67 +379,72 @@ module hd_cov
       e1_last_q  <= ext_issue && ext_last;
       e2_last_q  <= e1_last_q;
       e3_last_q  <= e2_last_q;
+      fin_q      <= e3_valid_q && e3_last_q;
     end
   end
 
   assign extract_busy = e1_valid_q || e2_valid_q || e3_valid_q;
 
   always_ff @(posedge clk_i) begin
+    logic [ChW-1:0] mirror_row;
+    logic [ChW-1:0] mirror_col;
+    logic [CellW-1:0] cell_index;
+    logic cell_conj;
+    logic signed [SumW-1:0] im_a;
+    logic signed [SumW-1:0] im_b;
+
     // cell addresses, upper entries read as the conjugate of the lower ones
-    begin
-      logic [ChW-1:0] mirror_row;
-      logic [ChW-1:0] mirror_col;
-      logic [CellW-1:0] cell_index;
-      logic cell_conj;
-      mirror_row = ChW'(ext_job_q.num_ch - 1'b1) - ext_row_q;
-      mirror_col = ChW'(ext_job_q.num_ch - 1'b1) - ChW'(ext_col_q);
-      if (ext_row_q >= ChW'(ext_col_q)) begin
-        cell_index = TriBase[ext_row_q] + CellW'(ext_col_q);
-        cell_conj  = 1'b0;
-      end else begin
-        cell_index = TriBase[ChW'(ext_col_q)] + CellW'(ext_row_q);
-        cell_conj  = 1'b1;
-      end
-      e1_cell_q <= cell_index;
-      e1_conj_q <= cell_conj;
-      if (!ext_job_q.fb_en) begin
-        e1_mirror_q      <= cell_index;
-        e1_mirror_conj_q <= cell_conj;
-      end else if (mirror_row >= mirror_col) begin
-        e1_mirror_q      <= TriBase[mirror_row] + CellW'(mirror_col);
-        e1_mirror_conj_q <= 1'b1;
-      end else begin
-        e1_mirror_q      <= TriBase[mirror_col] + CellW'(mirror_row);
-        e1_mirror_conj_q <= 1'b0;
-      end
-      e1_row_q <= ext_row_q;
-      e1_col_q <= ext_col_q;
+    mirror_row = ChW'(ext_job_q.num_ch - 1'b1) - ext_row_q;
+    mirror_col = ChW'(ext_job_q.num_ch - 1'b1) - ChW'(ext_col_q);
+    if (ext_row_q >= ChW'(ext_col_q)) begin
+      cell_index = TriBase[ext_row_q] + CellW'(ext_col_q);
+      cell_conj  = 1'b0;
+    end else begin
+      cell_index = TriBase[ChW'(ext_col_q)] + CellW'(ext_row_q);
+      cell_conj  = 1'b1;
     end
+    e1_cell_q <= cell_index;
+    e1_conj_q <= cell_conj;
+    if (!ext_job_q.fb_en) begin
+      e1_mirror_q      <= cell_index;
+      e1_mirror_conj_q <= cell_conj;
+    end else if (mirror_row >= mirror_col) begin
+      e1_mirror_q      <= TriBase[mirror_row] + CellW'(mirror_col);
+      e1_mirror_conj_q <= 1'b1;
+    end else begin
+      e1_mirror_q      <= TriBase[mirror_col] + CellW'(mirror_row);
+      e1_mirror_conj_q <= 1'b0;
+    end
+    e1_row_q <= ext_row_q;
+    e1_col_q <= ext_col_q;
 
     // read
-    e2_entry_q       <= acc_q[e1_cell_q];
-    e2_mirror_q      <= acc_q[e1_mirror_q];
+    // Both reads compare the address with every cell number, so neither can leave the cell
+    // array for an address code that the counters never form.
+    e2_entry_q <= '0;
+    e2_mirror_q <= '0;
+    for (int c = 0; c < Cells; c++) begin
+      if (e1_cell_q == CellW'(c)) e2_entry_q <= acc_q[c];
+      if (e1_mirror_q == CellW'(c)) e2_mirror_q <= acc_q[c];
+    end
+
     e2_conj_q        <= e1_conj_q;
     e2_mirror_conj_q <= e1_mirror_conj_q;
     e2_row_q         <= e1_row_q;
     e2_col_q         <= e1_col_q;
 
     // twice the basis entry
-    // The halving of the forward-backward sum is folded into the power-of-two scale,
-    // so it costs no bit. Without averaging the entry is simply doubled.
-    begin
-      logic signed [SumW-1:0] im_a;
-      logic signed [SumW-1:0] im_b;
-      im_a = e2_conj_q ? -SumW'(e2_entry_q.im) : SumW'(e2_entry_q.im);
-      im_b = e2_mirror_conj_q ? -SumW'(e2_mirror_q.im) : SumW'(e2_mirror_q.im);
-      e3_sum_q.re <= SumW'(e2_entry_q.re) + SumW'(e2_mirror_q.re);
-      e3_sum_q.im <= im_a + im_b;
-    end
+    // The halving of the average folds into the power-of-two scale, so it costs no bit.
+    im_a = e2_conj_q ? -SumW'(e2_entry_q.im) : SumW'(e2_entry_q.im);
+    im_b = e2_mirror_conj_q ? -SumW'(e2_mirror_q.im) : SumW'(e2_mirror_q.im);
+    e3_sum_q.re <= SumW'(e2_entry_q.re) + SumW'(e2_mirror_q.re);
+    e3_sum_q.im <= im_a + im_b;
+    e3_row_q <= e2_row_q;
+    e3_col_q <= e2_col_q;
   end
 
   // magnitude bits of the whole basis
-  // The OR of all magnitudes has the same leading one as their maximum, which is all
-  // the scale needs.
+  // The OR of all magnitudes has the leading one of their maximum, which is all the scale needs.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mag_or_q <= '0;
@@ -449,16 +469,6 @@ module hd_cov
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fin_q <= 1'b0;
-    end else if (clear_i) begin
-      fin_q <= 1'b0;
-    end else begin
-      fin_q <= e3_valid_q && e3_last_q;
-    end
-  end
-
   assign half_fill = fin_q;
   assign half_fill_fault = (state_q == CovFault) && half_free;
 
@@ -466,16 +476,6 @@ module hd_cov
   logic [Cfg.NumBasis-1:0][2*SumW-1:0] ram_rdata;
   logic [RamAddrW-1:0] ram_raddr;
   logic ram_re;
-  logic e3_row_col_valid;
-  logic [ChW-1:0] e3_row_q;
-  logic [BasisW-1:0] e3_col_q;
-
-  always_ff @(posedge clk_i) begin
-    e3_row_q <= e2_row_q;
-    e3_col_q <= e2_col_q;
-  end
-
-  assign e3_row_col_valid = e3_valid_q;
 
   for (genvar k = 0; k < Cfg.NumBasis; k++) begin : g_col
     hd_ram_1r1w #(
@@ -483,7 +483,7 @@ module hd_cov
         .Width(2 * SumW)
     ) u_ram (
         .clk_i  (clk_i),
-        .we_i   (e3_row_col_valid && (e3_col_q == BasisW'(k))),
+        .we_i   (e3_valid_q && (e3_col_q == BasisW'(k))),
         .waddr_i({write_half_q, e3_row_q}),
         .wdata_i(e3_sum_q),
         .re_i   (ram_re),
@@ -666,6 +666,17 @@ module hd_cov
 
   a_no_accumulate_in_extract :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) a3_valid_q |-> !e1_valid_q);
+
+  // the accumulation writes exactly the cells of one slot inside the cell array
+  localparam logic [Cells-1:0] SlotCells = {{(Cells - Macs) {1'b0}}, {Macs{1'b1}}};
+
+  a_slot_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    (proc_valid_q |-> 32'(slot_q) < Slots) and (a3_valid_q |-> 32'(a3_slot_q) < Slots));
+
+  a_acc_one_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    acc_we == (a3_valid_q ? (SlotCells << (32'(a3_slot_q) * Macs)) : '0));
 
   a_channel_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)

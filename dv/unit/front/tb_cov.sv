@@ -15,6 +15,8 @@ module tb_cov;
   class row_expect;
     hd_job_t job;
     cplx_t values[MaxKb];
+    real exact_re[MaxKb];
+    real exact_im[MaxKb];
     bit first;
     bit last;
   endclass
@@ -86,6 +88,8 @@ module tb_cov;
   int rows_checked = 0;
   int jobs_done = 0;
   int ready_percent = 100;
+  int entries_measured = 0;
+  real worst_rounding = 0.0;
   longint cycle = 0;
   longint first_accept[$];
   row_expect expected[$];
@@ -159,6 +163,8 @@ module tb_cov;
       exp_row.first = (i == 0);
       exp_row.last = (i == jc.n - 1);
       for (int k = 0; k < MaxKb; k++) begin
+        exp_row.exact_re[k] = (k < jc.kb) ? real'(b[i][k].re) * (2.0 ** shift) : 0.0;
+        exp_row.exact_im[k] = (k < jc.kb) ? real'(b[i][k].im) * (2.0 ** shift) : 0.0;
         if (k >= jc.kb) begin
           exp_row.values[k] = '{0, 0};
         end else if (shift >= 0) begin
@@ -246,6 +252,15 @@ module tb_cov;
           errors++;
         end
         for (int k = 0; k < MaxKb; k++) begin
+          // distance from the unrounded scaled basis
+          real distance;
+          distance = real'(row[k].re) - e.exact_re[k];
+          if (distance < 0) distance = -distance;
+          if (distance > worst_rounding) worst_rounding = distance;
+          distance = real'(row[k].im) - e.exact_im[k];
+          if (distance < 0) distance = -distance;
+          if (distance > worst_rounding) worst_rounding = distance;
+          entries_measured++;
           if (longint'(row[k].re) !== e.values[k].re || longint'(row[k].im) !== e.values[k].im)
               begin
             $error("tag %0d row %0d col %0d got (%0d,%0d) expected (%0d,%0d)", e.job.tag,
@@ -365,6 +380,8 @@ module tb_cov;
     wait (expected.size() == 0);
     repeat (10) @(negedge clk);
 
+    $display("rounding: worst basis error %0.4f LSB over %0d entries", worst_rounding,
+             entries_measured);
     if (errors == 0 && rows_checked > 0) begin
       $display("PASS tb_cov: %0d jobs, %0d rows", jobs_done, rows_checked);
     end else begin
