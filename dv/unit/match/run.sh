@@ -4,7 +4,7 @@ set -euo pipefail
 
 build=${1:-large}
 seed=${2:-1}
-latencies=${LATENCIES:-"2 4"}
+latencies=${LATENCIES:-"2 3 4"}
 case "$build" in
   large) small=0 ;;
   small) small=1 ;;
