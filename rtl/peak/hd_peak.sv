@@ -54,8 +54,9 @@ module hd_peak
   typedef struct packed {
     logic [IdxW-1:0] index;
     logic [ScoreW-1:0] score;
-    logic [ScoreW-1:0] rise;
-    logic [ScoreW-1:0] fall;
+    logic [ScoreW:0] curve;
+    logic [ScoreW-1:0] spread;
+    logic left_higher;
     logic interp;
     logic signed [15:0] offset;
     logic edge_flag;
@@ -194,10 +195,7 @@ module hd_peak
   half_info_t next_info;
   logic skip_job;
   logic [2:0] angle_limit;
-  // verilator lint_off UNUSEDSIGNAL
-  // the low product bits are dropped by the threshold rule
-  logic [ScoreW+FracW-1:0] thresh_product;
-  // verilator lint_on UNUSEDSIGNAL
+  logic [ScoreW-1:0] thresh_value;
   logic pipe_busy;
 
   logic result_push;
@@ -211,7 +209,7 @@ module hd_peak
       (next_info.job.num_angles == '0);
   assign angle_limit = (next_info.job.num_angles > 3'(NumPeaks)) ? 3'(NumPeaks) :
       next_info.job.num_angles;
-  assign thresh_product = scan_max_q * scan_frac_q;
+  assign thresh_value = ScoreW'(((ScoreW + FracW)'(scan_max_q) * scan_frac_q) >> FracW);
   assign pipe_busy = rd_valid_q || raw_valid_q || cand_valid_q;
 
   assign ram_re = (state_q == ScanRead);
@@ -264,7 +262,7 @@ module hd_peak
         end
 
         ScanThresh: begin
-          thresh_q <= thresh_product[FracW+:ScoreW];
+          thresh_q <= thresh_value;
           state_q  <= ScanRead;
         end
 
@@ -399,8 +397,10 @@ module hd_peak
   always_comb begin
     cand.index = raw_centre;
     cand.score = raw_q.value;
-    cand.rise = raw_q.value - raw_q.left;
-    cand.fall = raw_q.value - raw_q.right;
+    // divider operands straight from the neighbours, to keep subtractions out of the prep cycle
+    cand.curve = {raw_q.value, 1'b0} - {1'b0, raw_q.left} - {1'b0, raw_q.right};
+    cand.left_higher = (raw_q.left > raw_q.right);
+    cand.spread = cand.left_higher ? raw_q.left - raw_q.right : raw_q.right - raw_q.left;
     cand.interp = raw_single && !raw_edge;
     cand.edge_flag = raw_edge;
     cand.offset = (raw_even && !raw_edge) ? HalfStep : '0;
@@ -441,10 +441,9 @@ module hd_peak
 
   always_comb begin
     for (int j = 0; j < NumPeaks; j++) begin
-      prep_den[j] = {({1'b0, list_q[j].rise} + {1'b0, list_q[j].fall}), 1'b0};
-      prep_negative[j] = (list_q[j].rise < list_q[j].fall);
-      prep_num[j] = prep_negative[j] ? DivW'(list_q[j].fall - list_q[j].rise) :
-          DivW'(list_q[j].rise - list_q[j].fall);
+      prep_den[j] = {list_q[j].curve, 1'b0};
+      prep_negative[j] = list_q[j].left_higher;
+      prep_num[j] = DivW'(list_q[j].spread);
     end
   end
 
