@@ -13,7 +13,7 @@ include tools/synth.mk
 
 all: ci
 
-ci: lint elab formal mutants test
+ci: lint elab formal mutants test coverage
 
 lint: lint-verilator lint-slang
 

@@ -1,12 +1,14 @@
 #!/usr/bin/env bash
 # Runs every unit and top-level test, prints one line per test and the closing count.
 # Tests listed in doc/known_issues.rst are reported on their own line and do not fail the run.
+# Top-level tests run in the coverage build, so that make coverage can use their data,
+# except the measurement tests, which dv/run.sh runs in the plain build.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
 logs=build/logs
 mkdir -p "$logs"
-jobs=${JOBS:-$(nproc)}
+parallel=${PARALLEL:-$(nproc)}
 known=$(sed -n 's/^   \* - ``\([a-z0-9-]*\)``.*/\1/p' doc/known_issues.rst)
 
 list=$(mktemp)
@@ -17,13 +19,13 @@ for script in dv/unit/*/run.sh; do
   done
 done
 grep -v '^#' dv/tests.txt 2>/dev/null | while read -r test build; do
-  [ -n "${test:-}" ] && echo "$test-$build bash dv/run.sh $test $build" >> "$list"
+  [ -n "${test:-}" ] && echo "$test-$build env SEED=1 COVERAGE=1 bash dv/run.sh $test $build" >> "$list"
 done
 
 # the first top-level test of each build also builds its model, which the rest then share
 first=$(mktemp)
 for build in small large; do
-  grep -m1 -- "-$build bash dv/run.sh" "$list" >> "$first"
+  grep -m1 -- "-$build env SEED=1 COVERAGE=1 bash dv/run.sh" "$list" >> "$first"
 done
 grep -v -x -F -f "$first" "$list" > "$list.rest"
 
@@ -36,7 +38,7 @@ export -f run_one
 phase1=$(cat "$first"; grep '^unit-' "$list.rest")
 phase2=$(grep -v '^unit-' "$list.rest")
 results=$(for phase in "$phase1" "$phase2"; do
-  printf '%s\n' "$phase" | grep . | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
+  printf '%s\n' "$phase" | grep . | xargs -P "$parallel" -L 1 bash -c 'run_one "$@"' _
 done)
 rm -f "$list" "$list.rest" "$first"
 
