@@ -24,6 +24,7 @@ fresh() {
 echo "line and branch coverage of rtl/ from the top-level tests of dv/tests.txt at seed 1, each"
 echo "build on its own, without the unit tests and the measurement tests (throughput, accuracy)"
 
+rm -f build/cov/waivers_used.tmp
 [ -f "$waivers" ] || fail "no waiver list $waivers"
 grep -v -E '^(#|$)' "$waivers" 2> /dev/null | grep -v -E '^(line|branch) rtl/[^ ]+:[0-9]+ .+' |
   while read -r entry; do echo "coverage: unparsed waiver: $entry"; done | grep . && status=1
