@@ -1,0 +1,349 @@
+"""Bit-level emulation of the estimator datapath, with each stage's precision as an option."""
+
+import numpy as np
+import scipy.linalg
+
+import hd_model
+
+# datapath as built, a stage set to None runs in floating point
+DESIGN = {
+    "cond": True,
+    "basis": {"msb": 15, "round": True},
+    "qr": {"iters": 18, "frac": 6, "guard": 2, "round_steps": False, "word": 20},
+    "match": {"acc_shift": 12, "round": True, "extra": 0},
+    "peak": {"quot_bits": 15, "round": False},
+}
+
+# a score is close to |q^H a|^2 / 2^36 with q scaled by 2^17, so a unit-norm score is four times it
+SCORE_SCALE = 2.0 ** -2
+IDENTITY = 1 << 17
+TOLERANCE = 1638
+
+
+def read_scenes(path):
+    """Scene file written by hd_scene.py: codebook, jobs, samples and the model's expectation."""
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    build = lines[0].split()[1]
+    count, nmax = (int(v) for v in lines[1].split()[1:3])
+    position = 2
+
+    def words(total):
+        nonlocal position
+        values = []
+        while len(values) < total:
+            values += [int(w, 16) for w in lines[position].split()]
+            position += 1
+        raw = np.array(values, dtype=np.int64)
+        re = ((raw & 0xFFFF) ^ 0x8000) - 0x8000
+        im = (((raw >> 16) & 0xFFFF) ^ 0x8000) - 0x8000
+        return re + 1j * im
+
+    codebook = words(count * nmax).reshape(count, nmax)
+    scenes = []
+    while position < len(lines) and lines[position].startswith("scene"):
+        fields = [int(v) for v in lines[position].split()[1:12]]
+        position += 1
+        names = ["index", "num_ch", "num_basis", "num_angles", "num_sub", "num_snap", "num_virt",
+                 "fb_en", "cw_count", "thr_frac", "bank"]
+        job = dict(zip(names, fields))
+        samples = words(job["num_snap"] * job["num_virt"]).reshape(job["num_snap"], job["num_virt"])
+        expect = [int(v) for v in lines[position].split()[1:]]
+        position += 1
+        peaks = [(expect[5 + 3 * p], expect[6 + 3 * p], expect[7 + 3 * p])
+                 for p in range(expect[3])]
+        scenes.append({"job": job, "samples": samples, "rank": expect[1],
+                       "qualifies": bool(expect[4]), "peaks": peaks})
+    return build, codebook, scenes
+
+
+def condition(samples):
+    """Block exponent and normalization of hd_cond with unity calibration."""
+    exponent = hd_model.block_exponent(samples)
+    out = []
+    for part in (samples.real, samples.imag):
+        if exponent < 0:
+            value = part * 2.0 ** -exponent
+        elif exponent > 0:
+            value = np.floor((part + 2.0 ** (exponent - 1)) / 2.0 ** exponent)
+        else:
+            value = part.copy()
+        out.append(np.clip(value, -32767, 32767))
+    return out[0] + 1j * out[1]
+
+
+def basis(cov, num_basis, fb_en, option):
+    """Twice the forward-backward basis, scaled so its largest part lands at bit msb."""
+    if option is None:
+        return hd_model.basis(cov, num_basis, fb_en)
+    if option["round"] is None:
+        return hd_model.basis(cov, num_basis, fb_en) * 2.0 ** (option["msb"] - 15)
+    mirror = np.conj(cov[::-1, ::-1]) if fb_en else cov
+    total = cov[:, :num_basis] + mirror[:, :num_basis]
+    top = max(np.abs(total.real).max(), np.abs(total.imag).max())
+    if top == 0:
+        return total
+    shift = option["msb"] - int(np.floor(np.log2(top)))
+    if shift >= 0:
+        return total * 2.0 ** shift
+    parts = []
+    for part in (total.real, total.imag):
+        if option["round"]:
+            parts.append(np.floor((np.floor(part / 2.0 ** (-shift - 1)) + 1) / 2))
+        else:
+            parts.append(np.floor(part / 2.0 ** -shift))
+    return parts[0] + 1j * parts[1]
+
+
+def _wrap(value, width):
+    half = 1 << (width - 1)
+    return ((value + half) & ((1 << width) - 1)) - half
+
+
+def _shift(value, amount, nearest):
+    if nearest and amount > 0:
+        return (value + (1 << (amount - 1))) >> amount
+    return value >> amount
+
+
+class Cordic:
+    """One pipeline of hd_qr_cordic, applied to a batch of elements sharing one control."""
+
+    def __init__(self, option):
+        self.iters = option["iters"]
+        self.frac = option["frac"]
+        self.width = option["word"] + option["guard"] + option["frac"]
+        self.nearest = option["round_steps"]
+        self.sat = (1 << (option["word"] - 1)) - 1
+        gain = np.prod([np.sqrt(1 + 2.0 ** (-2 * i)) for i in range(self.iters)])
+        self.gain_frac = 17
+        self.gain_inv = int(round(2 ** self.gain_frac / gain))
+
+    def vector(self, x, y):
+        """Vectoring on (x, y), returns the control that rotates the rest of the row."""
+        ident = (x == 0) & (y == 0)
+        neg = ~ident & (x < 0)
+        return ident, neg, self._run(x, y, ident, neg, None)
+
+    def rotate(self, x, y, control):
+        ident, neg, dirs = control
+        return self._run(x, y, ident[:, None], neg[:, None], dirs)
+
+    def _run(self, x, y, ident, neg, dirs):
+        # an input that is not a whole word keeps its fraction down to the CORDIC resolution
+        xs = np.round(np.where(neg, -x, x) * 2.0 ** self.frac).astype(np.int64)
+        ys = np.round(np.where(neg, -y, y) * 2.0 ** self.frac).astype(np.int64)
+        steps = []
+        for i in range(self.iters):
+            clockwise = (ys >= 0) if dirs is None else dirs[i][:, None]
+            dx = _shift(ys, i, self.nearest)
+            dy = _shift(xs, i, self.nearest)
+            nx = np.where(clockwise, xs + dx, xs - dx)
+            ny = np.where(clockwise, ys - dy, ys + dy)
+            xs = _wrap(np.where(ident, xs, nx), self.width)
+            ys = _wrap(np.where(ident, ys, ny), self.width)
+            steps.append(clockwise)
+        scale = np.where(ident, 1 << self.gain_frac, self.gain_inv)
+        out = []
+        for value in (xs, ys):
+            rounded = _shift(value * scale, self.gain_frac + self.frac, True)
+            out.append(np.clip(rounded, -self.sat, self.sat))
+        if dirs is None:
+            return steps, out
+        return out
+
+
+def qr_fixed(b, option):
+    """Row-wise Givens QR of [B | I] as the CORDIC array does it, for a batch of bases.
+
+    b is S x N x Kb complex with integer parts. Returns Q^H (S x Kb x N, scaled by 2^17) and r_kk.
+    """
+    count, num_ch, num_basis = b.shape
+    width = num_basis + num_ch
+    cordic = Cordic(option)
+    store_re = np.zeros((num_basis, count, width), dtype=np.int64)
+    store_im = np.zeros((num_basis, count, width), dtype=np.int64)
+    rdiag = np.zeros((count, num_basis), dtype=np.int64)
+    for row in range(num_ch):
+        res_re = np.zeros((count, width))
+        res_im = np.zeros((count, width))
+        res_re[:, :num_basis] = b[:, row, :].real
+        res_im[:, :num_basis] = b[:, row, :].imag
+        res_re[:, num_basis + row] = 1 << (option["word"] - 3)
+        for k in range(num_basis):
+            rest = slice(k + 1, width)
+
+            # phase of the leading element
+            ident, neg, (dirs, (mag, _)) = cordic.vector(res_re[:, k], res_im[:, k])
+            p_re, p_im = cordic.rotate(res_re[:, rest], res_im[:, rest], (ident, neg, dirs))
+
+            # real Givens rotation against r_kk
+            old_r = store_re[k][:, k] if row else np.zeros(count, dtype=np.int64)
+            g_ident, g_neg, (g_dirs, (r_kk, _)) = cordic.vector(old_r, mag)
+            old_re = store_re[k][:, rest] if row else np.zeros_like(p_re)
+            old_im = store_im[k][:, rest] if row else np.zeros_like(p_im)
+            control = (g_ident, g_neg, g_dirs)
+            new_re, out_re = cordic.rotate(old_re, p_re, control)
+            new_im, out_im = cordic.rotate(old_im, p_im, control)
+
+            store_re[k][:, k] = r_kk
+            store_im[k][:, k] = 0
+            store_re[k][:, rest] = new_re
+            store_im[k][:, rest] = new_im
+            res_re[:, rest] = out_re
+            res_im[:, rest] = out_im
+            if row == num_ch - 1:
+                rdiag[:, k] = np.maximum(r_kk, 0)
+    qh = np.stack([store_re[k][:, num_basis:] + 1j * store_im[k][:, num_basis:]
+                   for k in range(num_basis)], axis=1)
+    return qh, rdiag
+
+
+def qr_float(b):
+    """Full QR in floating point, scaled like the array output."""
+    q, r = np.linalg.qr(b)
+    qh = np.conj(np.swapaxes(q, 1, 2)) * IDENTITY
+    return qh, np.abs(np.diagonal(r, axis1=1, axis2=2))
+
+
+def qr_drop(b, rank_floor):
+    """The model's QR, which leaves a column below the floor out and orthogonalizes the rest."""
+    kept = []
+    q = np.zeros((b.shape[0], 0), dtype=complex)
+    r_kk = []
+    for k in range(b.shape[1]):
+        q_trial, r_trial = scipy.linalg.qr(b[:, kept + [k]], mode="economic")
+        value = abs(r_trial[-1, -1])
+        if value >= rank_floor and value > 0:
+            kept.append(k)
+            q = q_trial
+            r_kk = list(np.abs(np.diag(r_trial)))
+    return kept, q, np.array(r_kk)
+
+
+def scores(qh, valid, codebook, option):
+    """Scores of a batch in the unit of the design's score, |q^H a|^2 / 2^36 with q scaled by 2^17.
+
+    Returns the raw values and their unit, which is finer than one when the score is widened.
+    """
+    words = codebook.T
+    mask = valid[:, :, None]
+    if option is None:
+        return (np.abs(qh @ words) ** 2 * mask).sum(axis=1) / 2.0 ** 36, 1.0
+    acc = qh @ words
+    shift = option["acc_shift"]
+    extra = option["extra"]
+    limit = 2.0 ** (36 - shift - 1)
+    total = 0
+    for part in (acc.real, acc.imag):
+        if option["round"]:
+            rounded = np.floor((part + 2.0 ** (shift - 1)) / 2.0 ** shift)
+        else:
+            rounded = np.floor(part / 2.0 ** shift)
+        rounded = np.clip(rounded, -limit, limit - 1)
+        total = total + np.floor(rounded * rounded / 2.0 ** (36 - 2 * shift - extra))
+    total = (total * mask).sum(axis=1)
+    return np.minimum(total, 2.0 ** (32 + extra) - 1), 2.0 ** -extra
+
+
+def find_peaks(score, job, option):
+    """Peak search of hd_peak on one score vector, offsets in units of 2^-15 step."""
+    count = len(score)
+    top = score.max()
+    threshold = top * job["thr_frac"] / 65536.0
+    if option is not None:
+        threshold = np.floor(threshold)
+    candidates = []
+    start = 0
+    while start < count:
+        end = start
+        while end + 1 < count and score[end + 1] == score[start]:
+            end += 1
+        left = score[start - 1] if start > 0 else -np.inf
+        right = score[end + 1] if end + 1 < count else -np.inf
+        if left < score[start] and right < score[start] and score[start] >= threshold:
+            candidates.append((score[start], start + (end - start) // 2, end - start + 1))
+        start = end + 1
+    candidates.sort(key=lambda c: (-c[0], c[1]))
+    peaks = []
+    for value, index, width in candidates[:job["num_angles"]]:
+        edge = index in (0, count - 1)
+        if edge:
+            offset = 0
+        elif width > 1:
+            offset = 0 if width % 2 else 16384
+        else:
+            rise = value - score[index - 1]
+            fall = value - score[index + 1]
+            if option is None:
+                magnitude = abs(rise - fall) / (2 * (rise + fall)) * 32768
+            else:
+                # restoring division gives the truncated quotient of the exact fraction
+                bits = option["quot_bits"]
+                numerator = int(abs(rise - fall) * 2 ** 20) << bits
+                denominator = int(2 * (rise + fall) * 2 ** 20)
+                if option["round"]:
+                    quotient = (2 * numerator + denominator) // (2 * denominator)
+                else:
+                    quotient = numerator // denominator
+                magnitude = quotient * 2.0 ** (15 - bits)
+            magnitude = min(magnitude, 16384)
+            offset = -magnitude if rise < fall else magnitude
+        peaks.append((index, offset, edge))
+    return peaks
+
+
+def run(scenes, codebook, precision, rank_floor=0x40, drop=False):
+    """Emulate every scene at the given precision.
+
+    With drop set and every stage in floating point, a column below the floor is left out of
+    the QR as the model does, instead of being rotated and masked as the array does.
+    """
+    job = scenes[0]["job"]
+    bases = []
+    for scene in scenes:
+        samples = scene["samples"]
+        if precision["cond"]:
+            samples = condition(samples)
+        cov = hd_model.covariance(samples, job["num_ch"], job["num_sub"])
+        bases.append(basis(cov, job["num_basis"], job["fb_en"], precision["basis"]))
+    b = np.array(bases)
+    if precision["qr"] is not None:
+        qh, rdiag = qr_fixed(b, precision["qr"])
+        # a wider word keeps the match input at the scale of the 20-bit one
+        qh = qh / 2.0 ** (precision["qr"]["word"] - 20)
+    elif drop:
+        qh = np.zeros((len(scenes), job["num_basis"], job["num_ch"]), dtype=complex)
+        rdiag = np.zeros((len(scenes), job["num_basis"]))
+        for number in range(len(scenes)):
+            kept, q, r_kk = qr_drop(b[number], rank_floor)
+            qh[number, kept] = np.conj(q.T) * IDENTITY
+            rdiag[number, kept] = r_kk
+    else:
+        qh, rdiag = qr_float(b)
+    # the floor is set in the scale of a basis whose largest part lies at bit 15
+    if precision["basis"] is not None:
+        rank_floor = rank_floor * 2.0 ** (precision["basis"]["msb"] - 15)
+    valid = (rdiag >= rank_floor) & (rdiag > 0)
+    words = codebook[:job["cw_count"], :job["num_ch"]]
+    values, unit = scores(qh, valid, words, precision["match"])
+    results = []
+    for number in range(len(scenes)):
+        score = values[number]
+        peaks = find_peaks(score, job, precision["peak"]) if valid[number].any() else []
+        results.append({"peaks": peaks, "score": score * unit, "valid": valid[number],
+                        "rdiag": rdiag[number]})
+    return results
+
+
+def compare(expected, seen):
+    """Index match of one scene and the offset misses among its matched peaks."""
+    found = {index: offset for index, offset, _ in seen}
+    matched = len(seen) == len(expected)
+    offset_misses = []
+    for index, offset, _ in expected:
+        if index not in found:
+            matched = False
+        elif abs(found[index] - offset) > TOLERANCE:
+            offset_misses.append(index)
+    return matched, offset_misses
