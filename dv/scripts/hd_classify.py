@@ -21,6 +21,7 @@ CLASSES = {
     "c": "top-K or threshold decision flips",
     "d": "index matches, offset beyond 0.05 step",
     "e": "other",
+    "f": "same columns kept, but one dropped ahead of a kept one and the model leaves it out",
 }
 
 
@@ -76,9 +77,14 @@ def peak_class(index, design, model):
     return "e"
 
 
-def classify(scene, design, model):
+def classify(scene, design, model, exact):
     if kept_set(design) != kept_set(model):
         return "a"
+    dropped = np.flatnonzero(~design["valid"])
+    kept = np.flatnonzero(design["valid"])
+    ahead = dropped.size > 0 and kept.size > 0 and dropped.min() < kept.max()
+    if ahead and not hd_fixed.compare(scene["peaks"], exact["peaks"])[0]:
+        return "f"
     seen = [p[0] for p in design["peaks"]]
     missing = [p[0] for p in scene["peaks"] if p[0] not in seen]
     if not missing:
@@ -134,7 +140,7 @@ def main():
     other = []
     by_stage = {name: {stage: 0 for stage in STAGES} for name in CLASSES}
     for n in sorted(scene_misses):
-        name = classify(scenes[n], design[n], model[n])
+        name = classify(scenes[n], design[n], model[n], alone["none"][n])
         counts[name] += 1
         if name == "e":
             other.append(n)
@@ -156,6 +162,17 @@ def main():
         row = "  ".join(f"{by_stage[name][stage]:5d}" for stage in STAGES)
         print(f"{name:5}  {counts[name]:5d}  {row}  {meaning}")
     print(f"offset misses with a column kept on one side only: {offset_kept}")
+
+    # a kept column close to the floor carries few significant bits into the QR
+    def low(n):
+        r_kk = design[n]["rdiag"][design[n]["valid"]]
+        return r_kk.size > 0 and r_kk.min() < 4 * args.floor
+
+    offset_scenes = {n for n, _, _, _ in offset_misses}
+    print(f"kept r_kk below 4 x floor: {sum(low(n) for n in numbers)} of {len(numbers)} "
+          f"qualifying scenes, {sum(low(n) for n in scene_misses)} of {len(scene_misses)} "
+          f"index misses, {sum(low(n) for n in offset_scenes)} of {len(offset_scenes)} "
+          "scenes with offset misses")
     print("other scenes: " + (" ".join(str(n) for n in other) or "none"))
     if failures:
         sys.exit(f"{failures} differences between the emulation and the run")
