@@ -121,6 +121,8 @@ def main():
     parser.add_argument("--kind", default="random",
                         choices=["random", "zero", "zero_channel", "same_channels", "fullscale",
                                  "rank"])
+    parser.add_argument("--rank-floor", type=lambda v: int(v, 0), default=0x40,
+                        help="absolute floor on r_kk in the scale of the basis, as RANK_FLOOR")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
@@ -143,7 +145,8 @@ def main():
                 samples = random_samples(rng, build, job["num_virt"], job["num_snap"])
             else:
                 samples = special_samples(kind, rng, build, job["num_virt"], job["num_snap"])
-            result = hd_model.estimate(samples.astype(complex), codebook, job)
+            result = hd_model.estimate(samples.astype(complex), codebook, job,
+                                       rank_floor=args.rank_floor)
             payload, words = pack(samples)
             out.write("scene {} {num_ch} {num_basis} {num_angles} {num_sub} {num_snap} {num_virt} "
                       "{fb_en} {cw_count} {thr_frac} {bank} ".format(index, **job))
