@@ -96,6 +96,10 @@ def score_error(reference, exact, results):
     return np.median(errors), np.percentile(errors, 95)
 
 
+def count_qualifying(reference):
+    return sum(1 for _, qualifies in reference if qualifies)
+
+
 def table(title, header, rows):
     widths = [max(len(str(r[c])) for r in [header] + rows) for c in range(len(header))]
     rule = "  ".join("=" * w for w in widths)
@@ -138,14 +142,18 @@ def main():
             index, qualifying, offset, matched = misses(expectation, results)
             cells += [rate(index, qualifying), rate(offset, matched)]
         rows.append(tuple(cells))
-    table(f"Stages alone, {build} build, floor 0x40",
+    table(f"Stages alone, {build} build, floor 0x40, {count_qualifying(reference)} "
+          f"qualifying scenes ({count_qualifying(masked)} masked)",
           ("quantized", "error median", "error p95", "index misses", "offset misses",
            "masked index", "masked offset"), rows)
 
     rows = []
+    counts = []
     for floor in (0x40, 0x400):
         model = expected(random, codebook, floor)
         masked = expected(random, codebook, floor, drop=False)
+        counts.append(f"{count_qualifying(model)} ({count_qualifying(masked)} masked) "
+                      f"at 0x{floor:x}")
         base = hd_fixed.run(random, codebook, FLOAT, floor)
         for name, change in DESIGN_ROWS:
             results = hd_fixed.run(random, codebook, dict(DESIGN, **change), floor)
@@ -155,7 +163,7 @@ def main():
                 index, qualifying, offset, matched = misses(reference, results)
                 cells += [rate(index, qualifying), rate(offset, matched)]
             rows.append(tuple(cells))
-    table(f"Whole datapath, {build} build",
+    table(f"Whole datapath, {build} build, qualifying scenes " + ", ".join(counts),
           ("datapath", "floor", "error median", "error p95", "index misses", "offset misses",
            "masked index", "masked offset"), rows)
 
@@ -166,13 +174,14 @@ def main():
         design = hd_fixed.run(random, codebook, DESIGN, floor)
         exact = hd_fixed.run(random, codebook, FLOAT, floor)
         index, qualifying, offset, matched = misses(model, exact)
-        cells = [f"0x{floor:x}", rate(index, qualifying)]
+        cells = [f"0x{floor:x}", f"{qualifying} ({count_qualifying(masked)})",
+                 rate(index, qualifying)]
         for reference in (model, masked):
             index, qualifying, offset, matched = misses(reference, design)
             cells += [rate(index, qualifying), rate(offset, matched)]
         rows.append(tuple(cells))
     table(f"Rank floor on both sides, {build} build",
-          ("floor", "float index", "design index", "design offset", "masked index",
+          ("floor", "qualifying", "float index", "design index", "design offset", "masked index",
            "masked offset"), rows)
 
     # r_kk of a floating-point QR of the model's basis within a factor of two of the floor
