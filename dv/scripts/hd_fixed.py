@@ -14,8 +14,6 @@ DESIGN = {
     "peak": {"quot_bits": 15, "round": False},
 }
 
-# a score is close to |q^H a|^2 / 2^36 with q scaled by 2^17, so a unit-norm score is four times it
-SCORE_SCALE = 2.0 ** -2
 IDENTITY = 1 << 17
 TOLERANCE = 1638
 
@@ -121,34 +119,34 @@ class Cordic:
 
     def vector(self, x, y):
         """Vectoring on (x, y), returns the control that rotates the rest of the row."""
-        ident = (x == 0) & (y == 0)
-        neg = ~ident & (x < 0)
-        return ident, neg, self._run(x, y, ident, neg, None)
+        identity = (x == 0) & (y == 0)
+        negate = ~identity & (x < 0)
+        return identity, negate, self._run(x, y, identity, negate, None)
 
     def rotate(self, x, y, control):
-        ident, neg, dirs = control
-        return self._run(x, y, ident[:, None], neg[:, None], dirs)
+        identity, negate, directions = control
+        return self._run(x, y, identity[:, None], negate[:, None], directions)
 
-    def _run(self, x, y, ident, neg, dirs):
+    def _run(self, x, y, identity, negate, directions):
         # an input that is not a whole word keeps its fraction down to the CORDIC resolution
-        xs = np.round(np.where(neg, -x, x) * 2.0 ** self.frac).astype(np.int64)
-        ys = np.round(np.where(neg, -y, y) * 2.0 ** self.frac).astype(np.int64)
+        xs = np.round(np.where(negate, -x, x) * 2.0 ** self.frac).astype(np.int64)
+        ys = np.round(np.where(negate, -y, y) * 2.0 ** self.frac).astype(np.int64)
         steps = []
         for i in range(self.iters):
-            clockwise = (ys >= 0) if dirs is None else dirs[i][:, None]
+            clockwise = (ys >= 0) if directions is None else directions[i][:, None]
             dx = _shift(ys, i, self.nearest)
             dy = _shift(xs, i, self.nearest)
             nx = np.where(clockwise, xs + dx, xs - dx)
             ny = np.where(clockwise, ys - dy, ys + dy)
-            xs = _wrap(np.where(ident, xs, nx), self.width)
-            ys = _wrap(np.where(ident, ys, ny), self.width)
+            xs = _wrap(np.where(identity, xs, nx), self.width)
+            ys = _wrap(np.where(identity, ys, ny), self.width)
             steps.append(clockwise)
-        scale = np.where(ident, 1 << self.gain_frac, self.gain_inv)
+        scale = np.where(identity, 1 << self.gain_frac, self.gain_inv)
         out = []
         for value in (xs, ys):
             rounded = _shift(value * scale, self.gain_frac + self.frac, True)
             out.append(np.clip(rounded, -self.sat, self.sat))
-        if dirs is None:
+        if directions is None:
             return steps, out
         return out
 
@@ -156,7 +154,7 @@ class Cordic:
 def qr_fixed(b, option):
     """Row-wise Givens QR of [B | I] as the CORDIC array does it, for a batch of bases.
 
-    b is S x N x Kb complex with integer parts. Returns Q^H (S x Kb x N, scaled by 2^17) and r_kk.
+    b is S x N x Kb. Returns Q^H (S x Kb x N, a unit row scaled to a quarter of the word) and r_kk.
     """
     count, num_ch, num_basis = b.shape
     width = num_basis + num_ch
@@ -165,33 +163,36 @@ def qr_fixed(b, option):
     store_im = np.zeros((num_basis, count, width), dtype=np.int64)
     rdiag = np.zeros((count, num_basis), dtype=np.int64)
     for row in range(num_ch):
-        res_re = np.zeros((count, width))
-        res_im = np.zeros((count, width))
-        res_re[:, :num_basis] = b[:, row, :].real
-        res_im[:, :num_basis] = b[:, row, :].imag
-        res_re[:, num_basis + row] = 1 << (option["word"] - 3)
+        residual_re = np.zeros((count, width))
+        residual_im = np.zeros((count, width))
+        residual_re[:, :num_basis] = b[:, row, :].real
+        residual_im[:, :num_basis] = b[:, row, :].imag
+        residual_re[:, num_basis + row] = 1 << (option["word"] - 3)
         for k in range(num_basis):
             rest = slice(k + 1, width)
 
             # phase of the leading element
-            ident, neg, (dirs, (mag, _)) = cordic.vector(res_re[:, k], res_im[:, k])
-            p_re, p_im = cordic.rotate(res_re[:, rest], res_im[:, rest], (ident, neg, dirs))
+            identity, negate, (directions, (magnitude, _)) = cordic.vector(
+                residual_re[:, k], residual_im[:, k])
+            phase = (identity, negate, directions)
+            phase_re, phase_im = cordic.rotate(residual_re[:, rest], residual_im[:, rest], phase)
 
             # real Givens rotation against r_kk
-            old_r = store_re[k][:, k] if row else np.zeros(count, dtype=np.int64)
-            g_ident, g_neg, (g_dirs, (r_kk, _)) = cordic.vector(old_r, mag)
-            old_re = store_re[k][:, rest] if row else np.zeros_like(p_re)
-            old_im = store_im[k][:, rest] if row else np.zeros_like(p_im)
-            control = (g_ident, g_neg, g_dirs)
-            new_re, out_re = cordic.rotate(old_re, p_re, control)
-            new_im, out_im = cordic.rotate(old_im, p_im, control)
+            old_rdiag = store_re[k][:, k] if row else np.zeros(count, dtype=np.int64)
+            givens_identity, givens_negate, (givens_directions, (r_kk, _)) = cordic.vector(
+                old_rdiag, magnitude)
+            old_re = store_re[k][:, rest] if row else np.zeros_like(phase_re)
+            old_im = store_im[k][:, rest] if row else np.zeros_like(phase_im)
+            control = (givens_identity, givens_negate, givens_directions)
+            new_re, out_re = cordic.rotate(old_re, phase_re, control)
+            new_im, out_im = cordic.rotate(old_im, phase_im, control)
 
             store_re[k][:, k] = r_kk
             store_im[k][:, k] = 0
             store_re[k][:, rest] = new_re
             store_im[k][:, rest] = new_im
-            res_re[:, rest] = out_re
-            res_im[:, rest] = out_im
+            residual_re[:, rest] = out_re
+            residual_im[:, rest] = out_im
             if row == num_ch - 1:
                 rdiag[:, k] = np.maximum(r_kk, 0)
     qh = np.stack([store_re[k][:, num_basis:] + 1j * store_im[k][:, num_basis:]
