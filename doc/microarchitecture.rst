@@ -258,6 +258,10 @@ point with the array's rule as well, so they come from the floor rule and not
 from quantization, like class (f). The large scene 1929 (class e) loses a weak
 fourth peak at codeword 26 whose shape depends on a column with r_kk of 71.
 The design's scores there are 8% below the model's and form no local maximum.
+The classifier also reruns every miss with one stage quantized alone. With
+only the basis rounded, 24 of the 64 small and 14 of the 41 large class (b)
+misses recur, and with only the QR quantized 25 and 17. The two errors add,
+and hd_match and hd_peak alone cause none.
 
 A floating-point QR of the model's basis gives an r_kk between 0x20 and 0x80
 in 113 of the first 400 small scenes and 203 of the first 400 large ones. The
