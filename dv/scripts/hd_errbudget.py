@@ -14,20 +14,23 @@ QR = DESIGN["qr"]
 MATCH = DESIGN["match"]
 PEAK = DESIGN["peak"]
 
+PREVIOUS_QR = dict(QR, iters=18, frac=6, phase_frac=0, gain_frac=17, gain_slice=0, keep=23)
+
 STAGE_ROWS = [
     ("none (floating point)", {}),
     ("hd_cond normalization", {"cond": True}),
     ("basis, rounded", {"basis": DESIGN["basis"]}),
     ("basis, truncated", {"basis": {"msb": 15, "round": False}}),
-    ("QR, 18 steps, 6 fraction bits", {"qr": QR}),
+    ("QR as built", {"qr": QR}),
+    ("QR, 18 steps, one rounding per pipeline", {"qr": PREVIOUS_QR}),
     ("QR, 28 steps", {"qr": dict(QR, iters=28)}),
-    ("QR, 28 steps, 10 bits, nearest", {"qr": dict(QR, iters=28, frac=10, round_steps=True)}),
-    ("QR, 24-bit word", {"basis": {"msb": 19, "round": None}, "qr": dict(QR, word=24)}),
-    ("score, rounded at bit 12", {"match": MATCH}),
-    ("score, truncated at bit 12", {"match": dict(MATCH, round=False)}),
-    ("score, 8 more bits", {"match": dict(MATCH, acc_shift=8, extra=8)}),
-    ("quotient, 15 bits", {"peak": PEAK}),
-    ("quotient, 18 bits, nearest", {"peak": {"quot_bits": 18, "round": True}}),
+    ("QR, 24-bit words", {"basis": {"msb": 19, "round": None}, "qr": dict(QR, word=24)}),
+    ("QR, 24-bit words, 28 steps",
+     {"basis": {"msb": 19, "round": None}, "qr": dict(QR, word=24, iters=28)}),
+    ("score as built", {"match": MATCH}),
+    ("score, 8 more bits", {"match": {"frac_bits": 10, "extra": 8}}),
+    ("quotient as built", {"peak": PEAK}),
+    ("quotient, 15 bits, truncated", {"peak": {"quot_bits": 15, "round": False}}),
 ]
 
 
@@ -37,11 +40,11 @@ def wider(bits, **qr):
 
 DESIGN_ROWS = [
     ("as built", {}),
-    ("QR 28 steps, 10 bits", {"qr": dict(QR, iters=28, frac=10)}),
+    ("QR 28 steps", {"qr": dict(QR, iters=28)}),
     ("words 2 bits wider", wider(2)),
     ("words 4 bits wider", wider(4)),
-    ("words 2 bits wider, QR 28 steps, 10 bits", wider(2, iters=28, frac=10)),
-    ("words 4 bits wider, QR 28 steps, 10 bits", wider(4, iters=28, frac=10)),
+    ("words 2 bits wider, QR 28 steps", wider(2, iters=28)),
+    ("words 4 bits wider, QR 28 steps", wider(4, iters=28)),
 ]
 
 FLOORS = [0x40, 0x20, 0x10, 0x8, 0x4, 0x100, 0x400, 0x1000]

@@ -9,9 +9,10 @@ import hd_model
 DESIGN = {
     "cond": True,
     "basis": {"msb": 15, "round": True},
-    "qr": {"iters": 18, "frac": 6, "guard": 2, "round_steps": False, "word": 20},
-    "match": {"acc_shift": 12, "round": True, "extra": 0},
-    "peak": {"quot_bits": 15, "round": False},
+    "qr": {"iters": 22, "frac": 10, "guard": 2, "round_steps": False, "word": 20,
+           "phase_frac": 4, "gain_frac": 24, "gain_slice": 8, "keep": 6},
+    "match": {"frac_bits": 2, "extra": 0},
+    "peak": {"quot_bits": 16, "round": True},
 }
 
 IDENTITY = 1 << 17
@@ -105,17 +106,25 @@ def _shift(value, amount, nearest):
 
 
 class Cordic:
-    """One pipeline of hd_qr_cordic, applied to a batch of elements sharing one control."""
+    """One pipeline of hd_qr_cordic, applied to a batch of elements sharing one control.
 
-    def __init__(self, option):
+    Values go in and out in units of the 20-bit word's LSB, with in_frac and out_frac bits
+    below it.
+    """
+
+    def __init__(self, option, in_frac, out_frac):
         self.iters = option["iters"]
         self.frac = option["frac"]
+        self.in_frac = in_frac
+        self.out_frac = out_frac
         self.width = option["word"] + option["guard"] + option["frac"]
         self.nearest = option["round_steps"]
-        self.sat = (1 << (option["word"] - 1)) - 1
+        self.sat = (1 << (option["word"] + out_frac - 1)) - 1
         gain = np.prod([np.sqrt(1 + 2.0 ** (-2 * i)) for i in range(self.iters)])
-        self.gain_frac = 17
+        self.gain_frac = option["gain_frac"]
         self.gain_inv = int(round(2 ** self.gain_frac / gain))
+        self.slice = option["gain_slice"]
+        self.keep = option["keep"]
 
     def vector(self, x, y):
         """Vectoring on (x, y), returns the control that rotates the rest of the row."""
@@ -127,8 +136,27 @@ class Cordic:
         identity, negate, directions = control
         return self._run(x, y, identity[:, None], negate[:, None], directions)
 
+    def _gain(self, value, identity):
+        sum_frac = self.out_frac + self.keep
+        drop = self.frac + self.gain_frac - sum_frac
+        if self.slice:
+            # every slice product is truncated on its own before the sum
+            total = 0
+            for start in range(0, self.gain_frac, self.slice):
+                part = (self.gain_inv >> start) & ((1 << self.slice) - 1)
+                total = total + ((value * part) >> (drop - start))
+        else:
+            total = (value * self.gain_inv) >> drop
+        if sum_frac >= self.frac:
+            unscaled = value << (sum_frac - self.frac)
+        else:
+            unscaled = value >> (self.frac - sum_frac)
+        total = np.where(identity, unscaled, total)
+        rounded = (total + (1 << (self.keep - 1))) >> self.keep
+        return np.clip(rounded, -self.sat, self.sat) / 2.0 ** self.out_frac
+
     def _run(self, x, y, identity, negate, directions):
-        # an input that is not a whole word keeps its fraction down to the CORDIC resolution
+        # an input with more fraction bits than the CORDIC keeps is rounded to its resolution
         xs = np.round(np.where(negate, -x, x) * 2.0 ** self.frac).astype(np.int64)
         ys = np.round(np.where(negate, -y, y) * 2.0 ** self.frac).astype(np.int64)
         steps = []
@@ -141,11 +169,7 @@ class Cordic:
             xs = _wrap(np.where(identity, xs, nx), self.width)
             ys = _wrap(np.where(identity, ys, ny), self.width)
             steps.append(clockwise)
-        scale = np.where(identity, 1 << self.gain_frac, self.gain_inv)
-        out = []
-        for value in (xs, ys):
-            rounded = _shift(value * scale, self.gain_frac + self.frac, True)
-            out.append(np.clip(rounded, -self.sat, self.sat))
+        out = [self._gain(xs, identity), self._gain(ys, identity)]
         if directions is None:
             return steps, out
         return out
@@ -158,10 +182,11 @@ def qr_fixed(b, option):
     """
     count, num_ch, num_basis = b.shape
     width = num_basis + num_ch
-    cordic = Cordic(option)
-    store_re = np.zeros((num_basis, count, width), dtype=np.int64)
-    store_im = np.zeros((num_basis, count, width), dtype=np.int64)
-    rdiag = np.zeros((count, num_basis), dtype=np.int64)
+    phase_cordic = Cordic(option, 0, option["phase_frac"])
+    givens_cordic = Cordic(option, option["phase_frac"], 0)
+    store_re = np.zeros((num_basis, count, width))
+    store_im = np.zeros((num_basis, count, width))
+    rdiag = np.zeros((count, num_basis))
     for row in range(num_ch):
         residual_re = np.zeros((count, width))
         residual_im = np.zeros((count, width))
@@ -172,20 +197,21 @@ def qr_fixed(b, option):
             rest = slice(k + 1, width)
 
             # phase of the leading element
-            identity, negate, (directions, (magnitude, _)) = cordic.vector(
+            identity, negate, (directions, (magnitude, _)) = phase_cordic.vector(
                 residual_re[:, k], residual_im[:, k])
             phase = (identity, negate, directions)
-            phase_re, phase_im = cordic.rotate(residual_re[:, rest], residual_im[:, rest], phase)
+            phase_re, phase_im = phase_cordic.rotate(
+                residual_re[:, rest], residual_im[:, rest], phase)
 
             # real Givens rotation against r_kk
-            old_rdiag = store_re[k][:, k] if row else np.zeros(count, dtype=np.int64)
-            givens_identity, givens_negate, (givens_directions, (r_kk, _)) = cordic.vector(
-                old_rdiag, magnitude)
+            old_rdiag = store_re[k][:, k] if row else np.zeros(count)
+            givens_identity, givens_negate, (givens_directions, (r_kk, _)) = \
+                givens_cordic.vector(old_rdiag, magnitude)
             old_re = store_re[k][:, rest] if row else np.zeros_like(phase_re)
             old_im = store_im[k][:, rest] if row else np.zeros_like(phase_im)
             control = (givens_identity, givens_negate, givens_directions)
-            new_re, out_re = cordic.rotate(old_re, phase_re, control)
-            new_im, out_im = cordic.rotate(old_im, phase_im, control)
+            new_re, out_re = givens_cordic.rotate(old_re, phase_re, control)
+            new_im, out_im = givens_cordic.rotate(old_im, phase_im, control)
 
             store_re[k][:, k] = r_kk
             store_im[k][:, k] = 0
@@ -232,19 +258,21 @@ def scores(qh, valid, codebook, option):
     if option is None:
         return (np.abs(qh @ words) ** 2 * mask).sum(axis=1) / 2.0 ** 36, 1.0
     acc = qh @ words
-    shift = option["acc_shift"]
+    frac = option["frac_bits"]
     extra = option["extra"]
-    limit = 2.0 ** (36 - shift - 1)
     total = 0
     for part in (acc.real, acc.imag):
-        if option["round"]:
-            rounded = np.floor((part + 2.0 ** (shift - 1)) / 2.0 ** shift)
-        else:
-            rounded = np.floor(part / 2.0 ** shift)
-        rounded = np.clip(rounded, -limit, limit - 1)
-        total = total + np.floor(rounded * rounded / 2.0 ** (36 - 2 * shift - extra))
+        # acc = high * 2^12 + low, and low^2 is left out
+        high = np.floor(part / 2.0 ** 12)
+        low = part - high * 2.0 ** 12
+        high = np.clip(high, -2.0 ** 23, 2.0 ** 23 - 1)
+        square = np.floor((high * high + 2.0 ** (11 - frac)) / 2.0 ** (12 - frac))
+        cross = np.floor((high * low + 2.0 ** (22 - frac)) / 2.0 ** (23 - frac))
+        total = total + square + cross
     total = (total * mask).sum(axis=1)
-    return np.minimum(total, 2.0 ** (32 + extra) - 1), 2.0 ** -extra
+    if frac > extra:
+        total = np.floor((total + 2.0 ** (frac - extra - 1)) / 2.0 ** (frac - extra))
+    return np.clip(total, 0, 2.0 ** (32 + extra) - 1), 2.0 ** -extra
 
 
 def find_peaks(score, job, option):
@@ -279,15 +307,14 @@ def find_peaks(score, job, option):
             if option is None:
                 magnitude = abs(rise - fall) / (2 * (rise + fall)) * 32768
             else:
-                # restoring division gives the truncated quotient of the exact fraction
+                # restoring division truncates the quotient, which may then round to 15 bits
                 bits = option["quot_bits"]
                 numerator = int(abs(rise - fall) * 2 ** 20) << bits
                 denominator = int(2 * (rise + fall) * 2 ** 20)
-                if option["round"]:
-                    quotient = (2 * numerator + denominator) // (2 * denominator)
-                else:
-                    quotient = numerator // denominator
-                magnitude = quotient * 2.0 ** (15 - bits)
+                quotient = numerator // denominator
+                if bits > 15 and option["round"]:
+                    quotient += 1 << (bits - 16)
+                magnitude = (quotient >> (bits - 15)) if bits >= 15 else quotient << (15 - bits)
             magnitude = min(magnitude, 16384)
             offset = -magnitude if rise < fall else magnitude
         peaks.append((index, offset, edge))
