@@ -196,22 +196,28 @@ The estimator rounds at the points below. Every other operation is exact.
        largest part lies at bit 15 of the 20-bit word, and a right shift
        rounds to nearest.
    * - hd_qr
-     - Each CORDIC pipeline carries 28 bits (20, 2 guard and 6 fraction bits)
-       through 18 micro-rotations whose shifts truncate. The gain correction
-       (79594 x 2^-17) rounds every output to nearest and saturates it to 20
-       bits, so the residuals passed between processors and the rows of Q^H
-       are 20-bit words.
+     - Each CORDIC pipeline carries 32 bits (20, 2 guard and 10 fraction
+       bits) through 22 micro-rotations whose shifts truncate. The gain
+       correction multiplies by 10188014 x 2^-24 in three 8-bit slices, each
+       product truncated 6 bits below the output LSB, and rounds to nearest.
+       The phase rotation hands its result to the Givens rotations with 4
+       more fraction bits, so an element is rounded to the 20-bit word once
+       per processor. The residuals passed between processors and the rows of
+       Q^H are 20-bit words.
    * - hd_match
-     - Products and sums are exact. The accumulator rounds at bit 12, each
-       square is truncated at bit 12, and the score saturates at 32 bits.
+     - Products and sums are exact. The square of each accumulator is formed
+       from its part above bit 12 and the cross term with the part below,
+       each rounded to a quarter LSB, and the sum over the rows is rounded to
+       the LSB and saturates at 32 bits. Only the square of the low part is
+       left out.
    * - hd_peak
-     - The threshold product and the 15-bit quotient are truncated.
+     - The threshold product is truncated. The 16-bit quotient is rounded to
+       the 15-bit offset.
 
 ``dv/scripts/hd_fixed.py`` emulates these steps bit for bit, and any stage can
 run in floating point instead. At seed 1 it reproduces every index miss of the
 accuracy runs of both builds, with the design's peaks, and every offset miss.
 The classifier checks this agreement and fails when a single miss differs.
-Only seed 1 was run.
 
 Floor rule
 ~~~~~~~~~~
@@ -229,9 +235,18 @@ specified rule.
 Classification of misses
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every miss of the accuracy runs at seed 1 is assigned to one class by::
+The accuracy runs at seed 1 (``bash dv/run.sh accuracy small`` and
+``large``) give the figures below.
 
-   bash dv/run.sh accuracy small
+=====  ==========================  ===========================
+Build  Peak indices match          Offsets within 0.05 step
+=====  ==========================  ===========================
+Small  1,000 of 1,052 (95.1%)      2,885 of 3,064 (94.2%)
+Large  738 of 803 (91.9%)          2,930 of 3,081 (95.1%)
+=====  ==========================  ===========================
+
+Every miss of these runs is assigned to one class by::
+
    python3 dv/scripts/hd_classify.py \
        --log build/verif/small/accuracy_verilator_1.log \
        --scenes build/verif/small/scenes_accuracy_2000.txt
@@ -242,37 +257,40 @@ applies, in the order of the table.
 =========================================================  =====  =====
 Class                                                      Small  Large
 =========================================================  =====  =====
-(a) Column kept on one side and dropped on the other       7      40
+(a) Column kept on one side and dropped on the other       4      38
 (f) Same columns kept, a dropped one ahead of a kept one   3      4
 (c) Top-K or threshold decision flips                      0      0
-(b) Peak moves by up to two codewords                      64     41
-(e) Other                                                  0      1
-Index misses                                               74     86
-(d) Offset beyond 0.05 step at a matching index            192    142
+(b) Peak moves by up to two codewords                      44     22
+(e) Other                                                  1      1
+Index misses                                               52     65
+(d) Offset beyond 0.05 step at a matching index            179    151
 =========================================================  =====  =====
 
 In class (b) the model's score difference between its peak codeword and the
 one the design reports is below the sum of the design's score errors at the
-two. Of the class (a) misses, 3 (small) and 32 (large) occur in floating
+two. Of the class (a) misses, 3 (small) and 33 (large) occur in floating
 point with the array's rule as well, so they come from the floor rule and not
-from quantization, like class (f). The large scene 1929 (class e) loses a weak
-fourth peak at codeword 26 whose shape depends on a column with r_kk of 71.
-The design's scores there are 8% below the model's and form no local maximum.
-The classifier also reruns every miss with one stage quantized alone. With
-only the basis rounded, 24 of the 64 small and 14 of the 41 large class (b)
-misses recur, and with only the QR quantized 25 and 17. The two errors add,
-and hd_match and hd_peak alone cause none.
+from quantization, like class (f). In both class (e) scenes (small 1362, large
+1929) a weak peak whose shape depends on a column with r_kk near the floor (90
+and 71) disappears. The design's scores there differ from the model's by 1.5%
+and 8% and form no local maximum, and another codeword takes the place. The
+classifier also reruns every miss with one stage quantized alone. With only
+the basis rounded, 25 of the 44 small and 11 of the 22 large class (b) misses
+recur, and with only the QR quantized 21 and 3. hd_match and hd_peak alone
+cause none.
 
 A floating-point QR of the model's basis gives an r_kk between 0x20 and 0x80
 in 113 of the first 400 small scenes and 203 of the first 400 large ones. The
-count holds, but few misses come from a decision at the floor itself. Most
-come from the precision of the columns just above it. A column with r_kk near
-0x40 carries six or seven significant bits through the 20-bit words, so its
-direction is known to about 1%. The scores near a peak then move by up to
-0.2% in one peak of twenty (the p95 error below), while one model peak in nine
-has its two highest codewords within 0.1% of each other. The qualifying scenes that keep a column with r_kk below 0x100 (563 of 1,052
-small, 617 of 803 large) hold 63 of the 74 small and 73 of the 86 large index
-misses.
+count holds, but in the small build few misses come from a decision at the
+floor itself. Most come from the precision of the columns just above it. A
+column with r_kk near 0x40 carries six or seven significant bits through the
+20-bit words, so its direction is known to about 1%. The scores near a peak
+then move by more than 0.1% at one peak in twenty (the p95 error below), while
+one model peak in nine has its two highest codewords within 0.1% of each
+other. The qualifying scenes that keep a column with r_kk below 0x100 (562 of
+1,052 small, 614 of 803 large) hold 45 of the 52 small and 52 of the 65 large
+index misses. In the large build the floor rule of the model accounts for 37
+of the 65 index misses.
 
 Stage error budget
 ~~~~~~~~~~~~~~~~~~
@@ -291,28 +309,29 @@ and likewise for the large build, with the scene files of the accuracy runs.
 The small build has 1,052 qualifying scenes (1,058 masked) and the large build
 803 (813 masked). Misses are given as small / large.
 
-===============================  ===========  ===========  =======  =========  =======  =========
-Stage quantized alone            Error        Error        Index    Offset     Masked   Masked
-                                 median       p95          misses   misses     index    offset
-===============================  ===========  ===========  =======  =========  =======  =========
-None                             0 / 0        0 / 0        6 / 39   1 / 21     0 / 0    0 / 0
-hd_cond normalization            0 / 0        0 / 0        6 / 39   1 / 21     0 / 0    0 / 0
-Basis, rounded (as built)        9.1 / 12.6   872 / 927    40 / 62  138 / 120  36 / 37  145 / 145
-Basis, truncated                 15.7 / 19.1  1589 / 1291  67 / 82  188 / 130  65 / 56  194 / 147
-QR, 18 steps, 6 bits (as built)  21.3 / 42.0  1175 / 1495  49 / 83  174 / 125  46 / 66  177 / 140
-QR, 28 steps                     22.3 / 41.4  1431 / 1535  62 / 74  180 / 144  59 / 56  186 / 158
-QR, 28 steps, 10 bits, nearest   20.9 / 39.8  1237 / 1567  59 / 82  176 / 141  57 / 59  181 / 156
-QR, 24-bit words                 5.7 / 6.9    435 / 515    28 / 54  88 / 78    23 / 21  89 / 97
-Score, rounded (as built)        0.20 / 0.14  0.55 / 0.40  6 / 39   1 / 21     0 / 0    0 / 0
-Score, truncated                 0.21 / 0.14  0.58 / 0.40  6 / 39   1 / 21     0 / 0    0 / 0
-Score, 8 more bits               0.01 / 0.01  0.03 / 0.03  6 / 39   1 / 21     0 / 0    0 / 0
-Quotient, 15 bits (as built)     0 / 0        0 / 0        6 / 39   1 / 21     0 / 0    0 / 0
-Quotient, 18 bits, nearest       0 / 0        0 / 0        6 / 39   1 / 21     0 / 0    0 / 0
-===============================  ===========  ===========  =======  =========  =======  =========
+============================  ===========  ===========  =======  =========  =======  =========
+Stage quantized alone         Error        Error        Index    Offset     Masked   Masked
+                              median       p95          misses   misses     index    offset
+============================  ===========  ===========  =======  =========  =======  =========
+None                          0 / 0        0 / 0        6 / 39   1 / 21     0 / 0    0 / 0
+hd_cond normalization         0 / 0        0 / 0        6 / 39   1 / 21     0 / 0    0 / 0
+Basis, rounded (as built)     9.1 / 12.6   872 / 927    40 / 62  138 / 120  36 / 37  145 / 145
+Basis, truncated              15.7 / 19.1  1590 / 1290  67 / 82  188 / 130  65 / 56  194 / 147
+QR as built                   16.4 / 30.5  915 / 1190   52 / 65  144 / 123  48 / 33  149 / 148
+QR before (18 steps, 6 bits)  21.3 / 42    1170 / 1490  49 / 83  174 / 125  46 / 66  177 / 140
+QR, 28 steps                  16.8 / 30.7  896 / 1140   44 / 65  147 / 126  40 / 36  154 / 145
+QR, 24-bit words              1.1 / 1.9    61.8 / 73.9  11 / 41  1 / 24     5 / 4    0 / 4
+QR, 24-bit words, 28 steps    0.98 / 1.8   53.2 / 69.2  7 / 39   1 / 21     1 / 1    0 / 2
+Score as built                2e-4 / 1e-4  6e-4 / 3e-4  6 / 39   1 / 21     0 / 0    0 / 0
+Score, 8 more bits            7e-7 / 4e-7  2e-6 / 1e-6  6 / 39   1 / 21     0 / 0    0 / 0
+Quotient as built             0 / 0        0 / 0        6 / 39   1 / 21     0 / 0    0 / 0
+Quotient, 15 bits, truncated  0 / 0        0 / 0        6 / 39   1 / 21     0 / 0    0 / 0
+============================  ===========  ===========  =======  =========  =======  =========
 
-The QR row with 24-bit words takes the basis unrounded with its largest part
-at bit 19. The rows with more micro-rotations or fraction bits keep the 20-bit
-words.
+The row "QR before" is the array before its change to one rounding per
+processor (18 micro-rotations, 6 fraction bits, each pipeline output rounded
+to the word). The rows with 24-bit words take the basis unrounded with its
+largest part at bit 19. The other QR rows keep the 20-bit words.
 
 Whole datapath
 ~~~~~~~~~~~~~~
@@ -320,26 +339,27 @@ Whole datapath
 The next table quantizes every stage, with the changes listed, at two floors.
 Wider words move the basis's largest part up by the same number of bits and
 widen the basis word, the residual words and Q^H alike, with RANK_FLOOR
-scaled along. hd_match then takes the wider Q^H at the same score scale. At 0x400 more scenes qualify: 1,419 small (1,420 masked) and
-1,741 large (1,761 masked). The same command gives these figures.
+scaled along. hd_match then takes the wider Q^H at the same score scale. At
+0x400 more scenes qualify: 1,419 small (1,420 masked) and 1,741 large (1,761
+masked). The same command gives these figures.
 
-=======================================  =====  =======  =========  =======  =========
-Datapath                                 Floor  Index    Offset     Masked   Masked
-                                                misses   misses     index    offset
-=======================================  =====  =======  =========  =======  =========
-As built                                 0x40   74 / 86  192 / 142  72 / 71  196 / 168
-QR 28 steps, 10 bits                     0x40   58 / 86  213 / 145  56 / 71  219 / 161
-Words 2 bits wider                       0x40   31 / 61  93 / 89    26 / 31  97 / 107
-Words 4 bits wider                       0x40   27 / 55  92 / 78    21 / 23  93 / 92
-Words 2 bits wider, 28 steps, 10 bits    0x40   21 / 54  59 / 72    17 / 24  62 / 85
-Words 4 bits wider, 28 steps, 10 bits    0x40   9 / 41   2 / 24     3 / 4    1 / 9
-As built                                 0x400  26 / 71  10 / 20    3 / 5    6 / 5
-QR 28 steps, 10 bits                     0x400  28 / 69  7 / 20     5 / 2    4 / 5
-Words 2 bits wider                       0x400  25 / 69  5 / 17     1 / 1    2 / 2
-Words 4 bits wider                       0x400  24 / 68  3 / 16     0 / 0    0 / 2
-Words 2 bits wider, 28 steps, 10 bits    0x400  24 / 68  3 / 15     0 / 0    0 / 0
-Words 4 bits wider, 28 steps, 10 bits    0x400  24 / 69  5 / 16     1 / 1    0 / 0
-=======================================  =====  =======  =========  =======  =========
+============================  =====  =======  =========  =======  =========
+Datapath                      Floor  Index    Offset     Masked   Masked
+                                     misses   misses     index    offset
+============================  =====  =======  =========  =======  =========
+As built                      0x40   52 / 65  179 / 151  49 / 42  184 / 168
+QR 28 steps                   0x40   49 / 65  182 / 164  46 / 46  186 / 183
+Words 2 bits wider            0x40   15 / 50  43 / 59    11 / 15  46 / 67
+Words 4 bits wider            0x40   12 / 44  3 / 25     6 / 5    2 / 8
+Words 2 bits wider, 28 steps  0x40   16 / 49  45 / 66    12 / 19  48 / 70
+Words 4 bits wider, 28 steps  0x40   8 / 43   2 / 21     2 / 5    1 / 7
+As built                      0x400  25 / 68  7 / 20     2 / 1    3 / 4
+QR 28 steps                   0x400  25 / 68  7 / 19     2 / 2    3 / 3
+Words 2 bits wider            0x400  24 / 69  3 / 15     0 / 1    0 / 0
+Words 4 bits wider            0x400  24 / 68  4 / 16     0 / 0    0 / 0
+Words 2 bits wider, 28 steps  0x400  24 / 68  3 / 17     0 / 0    0 / 0
+Words 4 bits wider, 28 steps  0x400  24 / 68  3 / 16     0 / 0    0 / 0
+============================  =====  =======  =========  =======  =========
 
 Rank floor
 ~~~~~~~~~~
@@ -352,41 +372,44 @@ alone. The same command gives these figures.
 Floor   Qualifying   Float     Design    Design     Masked   Masked
         scenes       index     index     offset     index    offset
 ======  ===========  ========  ========  =========  =======  =========
-0x1000  1605 / 1954  47 / 100  48 / 101  27 / 87    1 / 1    0 / 0
-0x400   1419 / 1741  24 / 68   26 / 71   10 / 20    3 / 5    6 / 5
-0x100   1253 / 1345  31 / 83   43 / 96   55 / 110   13 / 23  52 / 138
-0x40    1052 / 803   6 / 39    74 / 86   192 / 142  72 / 71  196 / 168
-0x20    1028 / 704   1 / 3     70 / 47   202 / 126  69 / 45  202 / 126
-0x10    1025 / 698   0 / 0     69 / 43   198 / 127  69 / 43  198 / 127
-0x8     1025 / 698   0 / 0     69 / 43   198 / 127  69 / 43  198 / 127
-0x4     1025 / 698   0 / 0     69 / 43   198 / 127  69 / 43  198 / 127
+0x1000  1605 / 1954  47 / 100  47 / 100  27 / 87    0 / 0    0 / 0
+0x400   1419 / 1741  24 / 68   25 / 68   7 / 20     2 / 1    3 / 4
+0x100   1253 / 1345  31 / 83   37 / 93   33 / 85    7 / 17   31 / 97
+0x40    1052 / 803   6 / 39    52 / 65   179 / 151  49 / 42  184 / 168
+0x20    1028 / 704   1 / 3     53 / 36   193 / 123  52 / 35  193 / 120
+0x10    1025 / 698   0 / 0     52 / 33   191 / 118  52 / 33  191 / 118
+0x8     1025 / 698   0 / 0     52 / 33   191 / 118  52 / 33  191 / 118
+0x4     1025 / 698   0 / 0     52 / 33   191 / 118  52 / 33  191 / 118
 ======  ===========  ========  ========  =========  =======  =========
 
 A lower floor removes the floor-rule misses but keeps more columns of low
-precision, so the design still misses 6.7% of the small and 6.2% of the large
+precision, so the design still misses 5.1% of the small and 4.7% of the large
 scenes. A higher floor drops those columns on both sides.
 
 Widths to change
 ~~~~~~~~~~~~~~~~
 
-The score width and inner-product rounding of hd_match and the quotient of
-hd_peak cost no miss, and hd_cond is exact on these scenes. Accuracy is set by
-the basis word and the QR words. More micro-rotations or fraction bits inside
-the CORDIC do not help while the words stay at 20 bits, because every residual
-passed between processors is rounded at the same LSB as the basis.
+The score of hd_match and the quotient of hd_peak cost no miss, and hd_cond is
+exact on these scenes. Accuracy is set by the basis word and the QR words.
+More micro-rotations gain little while the words stay at 20 bits, because
+every residual passed between processors is rounded at the same LSB as the
+basis, and a column just above the floor keeps only a few significant bits.
 
 The model must first apply the floor as the interface specification states,
-which removes 6 small and 39 large misses at 0x40. After that, two changes
-each reach the index target:
+which removes 6 small and 39 large misses at 0x40. Against a model that does,
+the following changes are expected to reach the index target:
 
-* At RANK_FLOOR 0x40, the basis and QR words are widened by four bits and the
-  CORDIC runs 28 micro-rotations with 10 fraction bits. This is expected to
-  miss 3 small (0.3%) and 4 large (0.5%) scenes, and 1 and 9 offsets.
-* RANK_FLOOR is raised to 0x400, and the words are widened by two bits with
-  the same CORDIC. This is expected to miss no index and no offset in either
-  build. At 0x400 the design as built already misses only 3 small (0.2%) and
-  5 large (0.3%) scenes, and 6 and 5 offsets.
+* At RANK_FLOOR 0x40, the basis word and the QR words are widened by four bits
+  (the basis's largest part at bit 19 of a 24-bit word) with the CORDIC as
+  built. This leaves 6 of 1,058 small (0.6%) and 5 of 813 large (0.6%) index
+  misses, and 2 and 8 offset misses. With 28 micro-rotations it leaves 2
+  (0.2%) and 5 (0.6%), and 1 and 7 offsets. The offset target is not met at
+  this floor.
+* RANK_FLOOR is raised to 0x400 and the words are widened by four bits. This
+  leaves no index and no offset miss in either build. With two bits it leaves
+  one large index miss. The design as built misses 2 small (0.1%) and 1 large
+  (0.1%) index and 3 and 4 offsets at this floor.
 
 A higher floor changes the estimator, because it drops basis columns that a
 wider datapath could keep. Its effect on the angle error against the true
-sources was not evaluated.
+sources was not evaluated. Only seed 1 was run.

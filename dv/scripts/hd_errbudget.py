@@ -140,7 +140,7 @@ def main():
     for name, change in STAGE_ROWS:
         results = hd_fixed.run(random, codebook, dict(FLOAT, **change), 0x40)
         median, high = score_error(masked, exact, results)
-        cells = [name, f"{median:.2f}", f"{high:.2f}"]
+        cells = [name, f"{median:.3g}", f"{high:.3g}"]
         for expectation in (reference, masked):
             index, qualifying, offset, matched = misses(expectation, results)
             cells += [rate(index, qualifying), rate(offset, matched)]
@@ -161,7 +161,7 @@ def main():
         for name, change in DESIGN_ROWS:
             results = hd_fixed.run(random, codebook, dict(DESIGN, **change), floor)
             median, high = score_error(masked, base, results)
-            cells = [name, f"0x{floor:x}", f"{median:.2f}", f"{high:.2f}"]
+            cells = [name, f"0x{floor:x}", f"{median:.3g}", f"{high:.3g}"]
             for reference in (model, masked):
                 index, qualifying, offset, matched = misses(reference, results)
                 cells += [rate(index, qualifying), rate(offset, matched)]
