@@ -273,7 +273,7 @@ point with the array's rule as well, so they come from the floor rule and not
 from quantization, like class (f). In both class (e) scenes (small 1362, large
 1929) a weak peak whose shape depends on a column with r_kk near the floor (90
 and 71) disappears. The design's scores there differ from the model's by 1.5%
-and 8% and form no local maximum, and another codeword takes the place. The
+and 2.8% and form no local maximum, and another codeword takes the place. The
 classifier also reruns every miss with one stage quantized alone. With only
 the basis rounded, 25 of the 44 small and 11 of the 22 large class (b) misses
 recur, and with only the QR quantized 21 and 3. hd_match and hd_peak alone
@@ -285,9 +285,9 @@ count holds, but in the small build few misses come from a decision at the
 floor itself. Most come from the precision of the columns just above it. A
 column with r_kk near 0x40 carries six or seven significant bits through the
 20-bit words, so its direction is known to about 1%. The scores near a peak
-then move by more than 0.1% at one peak in twenty (the p95 error below), while
-one model peak in nine has its two highest codewords within 0.1% of each
-other. The qualifying scenes that keep a column with r_kk below 0x100 (562 of
+then move by more than 0.1% against one neighbour in twenty (the p95 error
+below), while one model peak in nine has its two highest codewords within
+0.1% of each other. The qualifying scenes that keep a column with r_kk below 0x100 (562 of
 1,052 small, 614 of 803 large) hold 45 of the 52 small and 52 of the 65 large
 index misses. In the large build the floor rule of the model accounts for 37
 of the 65 index misses.
