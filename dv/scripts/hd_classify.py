@@ -101,6 +101,8 @@ def main():
     parser.add_argument("--log", required=True)
     parser.add_argument("--scenes", required=True)
     parser.add_argument("--floor", type=lambda v: int(v, 0), default=0x40)
+    parser.add_argument("--masked", action="store_true",
+                        help="the model zeroes the row of a column below the floor")
     args = parser.parse_args()
 
     scene_misses, offset_misses, summary = read_log(args.log)
@@ -108,14 +110,20 @@ def main():
     numbers = [n for n, scene in enumerate(scenes) if scene["qualifies"]]
     chosen = [scenes[n] for n in numbers]
     design = dict(zip(numbers, hd_fixed.run(chosen, codebook, hd_fixed.DESIGN, args.floor)))
-    model = dict(zip(numbers, hd_fixed.run(chosen, codebook, FLOAT, args.floor, drop=True)))
+    model = dict(zip(numbers, hd_fixed.run(chosen, codebook, FLOAT, args.floor,
+                                           drop=not args.masked)))
     alone = {}
     for stage in STAGES:
         precision = dict(FLOAT, **{stage: hd_fixed.DESIGN.get(stage)})
         alone[stage] = dict(zip(numbers, hd_fixed.run(chosen, codebook, precision, args.floor)))
 
-    # the emulation must reproduce the run before its classes mean anything
+    # the emulation must reproduce the run and the model before its classes mean anything
     failures = 0
+    for n in numbers:
+        expected = [(i, round(o), e) for i, o, e in model[n]["peaks"]]
+        if expected != scenes[n]["peaks"]:
+            print(f"scene {n}: scene file {scenes[n]['peaks']}, model emulation {expected}")
+            failures += 1
     emulated = {}
     emulated_offsets = []
     for n in numbers:
