@@ -157,6 +157,66 @@ accuracy    Peak indices and offsets over 2,000 random scenes                   
 Single and double bit flips through the RAM backdoor (use case 4) are not
 tested, because SECDED is not built yet.
 
+Self-test, SECDED and codebook reload
+-------------------------------------
+
+The self-test job runs on the self-test stream and writes no record, so the
+testbench observes it through the self-test registers, the fault pair, the
+interrupts and the reads with AXI ID 9. The reference model does not compute
+scores bit for bit, so it cannot predict the signature. The testbench
+therefore takes a known answer: it runs the self-test once with source 18
+disabled, writes ST_LAST_SIG into ST_EXP_SIG, and requires every later run on
+the same object and bank to pass with that signature. The same scene also
+runs as a ring job on the self-test bank, and the model checks its record.
+
+Bits are flipped through the backdoor of the RAM model of each bank
+(``flip_bit`` and ``peek`` of ``dut.u_cb.g_bank[b].u_ram``). Bank word
+``c * NumCh / MatchElems + w`` holds elements ``w * MatchElems`` onward of
+codeword c, in the low ``32 * MatchElems`` bits, with the check bits above
+them. Before a flip the data part read with ``peek`` must equal the loaded
+samples, and after it exactly the flipped bit must have changed. A single flip
+goes into the first word of the strongest peak of the scene that reads it, so
+a record would change if the flip were not corrected. A double flip changes
+two bits of one sample.
+
+Jobs that name bank 1 are judged by the state of bank 1 when they are
+admitted. Before each load every job on bank 1 is waited for until it is
+admitted, and the job admitted during a load meets reads of 3,000 cycles,
+which keep the load running until it is admitted.
+
+=============  ============================================================================
+Test           Checks
+=============  ============================================================================
+reload         Bank 1 reloaded 10 (large) or 14 (small) times, alternating plain and
+               reversed codewords, while rings 2 and 3 run on bank 0 and rings 0 and 1
+               pick a bank at random. Every third load fails by CRC, data ID, length,
+               SLVERR or replay: CB_CMD, BANK_STATUS, the load and E2E sources, and
+               0x41 for a job on that bank afterwards. A job admitted while a load is
+               queued gets 0x41. Single flips in a data bit and a check bit with one job
+               reading each: ECC_CORR, ECC_LAST, source 10 and the record equal to its
+               quiet run. A single flip in bank 0 under traffic. A double flip in bank 1
+               read by one job: 0x42 for that job only, ECC_UNCORR, ECC_LAST, source 11,
+               bank 1 INVALID, 0x41 for the next job, VALID after a reload. Every
+               record against the model and against the quiet run of its scene and
+               content, and records of each ring written in ring order
+selftest       Known answer, then passes at a 20,000-cycle interval while all rings run
+               (one pass per expiry, no overrun). Mismatch and skip (corrupted CRC) in
+               classes 0, 1 and 2: ST counters, ST_LAST_SIG, sources 18 and 19, the
+               fault pair, SAFE_STATUS, IRQ_STATUS.error and ``irq_error_o``, and the
+               engine reset after class 2. Skip for a wrong CRC, data ID, length and
+               SLVERR with FAULT_FIRST naming stream 9. A load of the self-test bank
+               behind a self-test in flight, a self-test triggered during a reload of
+               its bank and the timer running through six reloads (DR7): no mismatch,
+               no skip, the rings unaffected. A self-test pending on an INVALID bank
+               does not read its object or stop the rings, and runs after the load.
+               Overrun at a 500-cycle interval: passes and overruns add up to the
+               expiries
+throughput_st  The throughput run (2,000 jobs, reads of 100 to 400 cycles, write
+               back-pressure) with the self-test on at 450,000 cycles on bank 0 with a
+               known answer. The rate must be within 1% of the target, and at least one
+               self-test must pass with none mismatched or skipped
+=============  ============================================================================
+
 Results
 -------
 

@@ -43,7 +43,7 @@ rm -f "$filelist.$$"
 # measurement runs take their scenes from the generator at test time
 plusargs=(+TEST="$test_name")
 case $test_name in
-  throughput | accuracy)
+  throughput | throughput_st | accuracy)
     jobs=${JOBS:-2000}
     python3 dv/scripts/hd_scene.py --build "$build" --jobs "$jobs" --seed "$seed" \
       --out "$out/scenes_${test_name}_$jobs.txt"

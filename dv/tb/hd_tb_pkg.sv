@@ -574,4 +574,83 @@ package hd_tb_pkg;
     endfunction
   endclass
 
+  // codebook banks as the host loaded them: content -1 is not selectable
+  class hd_bank_model;
+    int content[];
+    int unsigned ecc_corrected = 0;
+    int unsigned ecc_uncorrectable = 0;
+    int last_bank = -1;
+    int last_address = -1;
+    bit last_uncorrectable = 0;
+
+    function new(int banks);
+      content = new[banks];
+      foreach (content[b]) content[b] = -1;
+    endfunction
+
+    function automatic void load_done(int bank, int loaded, bit good);
+      content[bank] = good ? loaded : -1;
+    endfunction
+
+    function automatic logic [7:0] job_fault(int bank);
+      return content[bank] < 0 ? FaultBankInvalid : FaultNone;
+    endfunction
+
+    function automatic void corrected(int bank, int address, int reads);
+      ecc_corrected += reads;
+      last_bank = bank;
+      last_address = address;
+      last_uncorrectable = 0;
+    endfunction
+
+    // the job that read the word is poisoned and the bank waits for a reload
+    function automatic void uncorrectable(int bank, int address);
+      ecc_uncorrectable++;
+      last_bank = bank;
+      last_address = address;
+      last_uncorrectable = 1;
+      content[bank] = -1;
+    endfunction
+  endclass
+
+  typedef enum int {
+    StPass,
+    StMismatch,
+    StSkip
+  } st_outcome_e;
+
+  // self-test counters and the known answer
+  class hd_selftest_model;
+    logic [31:0] signature;
+    bit signature_known = 0;
+    int unsigned pass = 0;
+    int unsigned mismatch = 0;
+    int unsigned skip = 0;
+    int unsigned overrun = 0;
+
+    // a poisoned run is a skip, never a mismatch
+    function automatic st_outcome_e predict(bit bank_valid, bit object_good,
+                                            logic [31:0] expected_signature);
+      if (!bank_valid || !object_good) return StSkip;
+      if (!signature_known || expected_signature !== signature) return StMismatch;
+      return StPass;
+    endfunction
+
+    function automatic void count(st_outcome_e outcome);
+      case (outcome)
+        StPass: pass++;
+        StMismatch: mismatch++;
+        default: skip++;
+      endcase
+    endfunction
+
+    function automatic int unsigned source(st_outcome_e outcome);
+      return outcome == StMismatch ? FsStMismatch : FsStSkip;
+    endfunction
+
+    function automatic int unsigned runs();
+      return pass + mismatch + skip;
+    endfunction
+  endclass
+
 endpackage

@@ -1247,7 +1247,10 @@ string test_names[$] = '{
     "throughput",
     "accuracy",
     "classes",
-    "bank"
+    "bank",
+    "reload",
+    "selftest",
+    "throughput_st"
 };
 
 `define HD_TB_TEST(name) \

@@ -653,6 +653,7 @@ module tb;
   endtask
 
   `include "hd_tb_tests.svh"
+  `include "hd_tb_tests_st.svh"
 
   initial begin
     automatic string test_name = "smoke";
