@@ -96,8 +96,13 @@ task automatic check_layout(int bank, int address, bit mirrored);
   logic [511:0] expected = cb_expected_data(address, mirrored);
   logic [511:0] data_mask = (512'(1) << WordDataBits) - 1;
   if ((stored & data_mask) !== expected) begin
-    fail($sformatf("bank %0d word %0d: stored data %0h, loaded %0h", bank, address,
-                   stored & data_mask, expected));
+    fail($sformatf(
+         "bank %0d word %0d: stored data %0h, loaded %0h",
+         bank,
+         address,
+         stored & data_mask,
+         expected
+         ));
   end
 endtask
 
@@ -107,8 +112,9 @@ task automatic flip_checked(int bank, int address, int index);
   cb_flip(bank, address, index);
   changed = cb_peek(bank, address);
   if ((original ^ changed) !== (512'(1) << index)) begin
-    fail($sformatf("bank %0d word %0d: flip of bit %0d changed %0h", bank, address, index,
-                   original ^ changed));
+    fail($sformatf(
+         "bank %0d word %0d: flip of bit %0d changed %0h", bank, address, index, original ^ changed
+         ));
   end
 endtask
 
@@ -123,8 +129,8 @@ task automatic check_ecc(string what);
   reg_check(RegEccCorr, 32'(banks.ecc_corrected), '1, {what, ": ECC_CORR"});
   reg_check(RegEccUncorr, 32'(banks.ecc_uncorrectable), '1, {what, ": ECC_UNCORR"});
   if (banks.last_bank >= 0) begin
-    reg_check(RegEccLast, ecc_location(banks.last_bank, banks.last_address,
-                                       banks.last_uncorrectable), EccLastMask, {what, ": ECC_LAST"});
+    logic [31:0] last = ecc_location(banks.last_bank, banks.last_address, banks.last_uncorrectable);
+    reg_check(RegEccLast, last, EccLastMask, {what, ": ECC_LAST"});
   end
 endtask
 
@@ -173,7 +179,7 @@ task automatic reload_round(int round, corrupt_e kind, bit mirrored);
   for (int j = 0; j < 4; j++) begin
     int bank = $urandom_range(1);
     int content = (bank == 0) ? 0 : banks.content[1];
-    bank_submit(rings_used[j%2], cases.scenes[$urandom_range(cases.scenes.size() - 1)], bank,
+    bank_submit(rings_used[j%2], cases.scenes[$urandom_range(cases.scenes.size()-1)], bank,
                 content);
   end
   foreach (rings_used[i]) wait_admitted(rings_used[i], desc_prod[rings_used[i]] - 16'd1);
@@ -233,7 +239,7 @@ endtask
 
 // a double flip poisons the one job that reads it and takes the bank out of use
 task automatic ecc_double(int address, int sample);
-  string what = $sformatf("double flip bank 1 word %0d", address);
+  string   what = $sformatf("double flip bank 1 word %0d", address);
   hd_scene scene = cases.scenes[1];
   wait_quiet();
   clear_faults();
@@ -291,7 +297,7 @@ task automatic test_reload();
   // reloads under traffic, with single flips in bank 0 as it runs
   reg_write(ring_reg(1, OffRingCtrl), 32'h71);
   order_check = 1;
-  background_run  = 1;
+  background_run = 1;
   background_done = 0;
   fork
     begin
@@ -388,8 +394,8 @@ task automatic st_wait_runs(int unsigned runs, string what, int unsigned limit =
     st_read_runs(seen);
     if (seen >= runs) break;
     if (cycle - start > limit) begin
-      fail($sformatf("%s: %0d self-tests ended after %0d cycles, expected %0d", what, seen, limit,
-                     runs));
+      fail($sformatf(
+           "%s: %0d self-tests ended after %0d cycles, expected %0d", what, seen, limit, runs));
       break;
     end
     repeat (50) @(posedge clk);
@@ -418,8 +424,8 @@ endtask
 task automatic st_check_status(bit pending, bit busy, st_outcome_e outcome, logic [7:0] fault,
                                string what);
   logic [31:0] expected = {16'h0, fault, 4'h0, 2'(int'(outcome) + 1), busy, pending};
-  reg_check(RegStStatus, expected, (outcome == StSkip) ? 32'hFF0F : 32'h000F, {
-            what, ": ST_STATUS"});
+  reg_check(RegStStatus, expected, (outcome == StSkip) ? 32'hFF0F : 32'h000F, {what, ": ST_STATUS"
+            });
 endtask
 
 // one triggered run with the outcome the model predicts
@@ -526,8 +532,8 @@ task automatic st_refused_write(string what);
   reg_write(RegProgError, 32'h7F);
   reg_write(RegFaultStatus, 32'(1 << FsProgError));
   reg_read(RegProgError, program_errors);
-  if (program_errors != 0) fail($sformatf("%s: PROG_ERROR %08x after clearing", what,
-                                          program_errors));
+  if (program_errors != 0)
+    fail($sformatf("%s: PROG_ERROR %08x after clearing", what, program_errors));
 endtask
 
 task automatic test_selftest();
@@ -759,8 +765,12 @@ task automatic test_selftest();
     if (overrun == selftest.overrun) fail("no overrun counted");
     if (pass - selftest.pass + overrun - selftest.overrun < expiries - 1 ||
         pass - selftest.pass + overrun - selftest.overrun > expiries + 1) begin
-      fail($sformatf("%0d passes and %0d overruns for %0d expiries", pass - selftest.pass,
-                     overrun - selftest.overrun, expiries));
+      fail($sformatf(
+           "%0d passes and %0d overruns for %0d expiries",
+           pass - selftest.pass,
+           overrun - selftest.overrun,
+           expiries
+           ));
     end
     selftest.pass = pass;
     selftest.overrun = overrun;
@@ -775,9 +785,9 @@ endtask
 
 // self-test cost at the reference interval
 task automatic test_throughput_st();
-  int jobs = 200;
+  int  jobs = 200;
   real per_job = 0.0;
-  int target = (Cfg.NumCh == 16) ? 512 : 256;
+  int  target = (Cfg.NumCh == 16) ? 512 : 256;
   logic [31:0] pass, mismatch, skip;
   void'($value$plusargs("JOBS=%d", jobs));
   bring_up(1, 4);
@@ -791,7 +801,7 @@ task automatic test_throughput_st();
   st_control(1);
 
   mem.aw_ready_percent = 60;
-  mem.w_ready_percent = 60;
+  mem.w_ready_percent  = 60;
   for (int j = 0; j < jobs; j++) submit_scene(j % 4);
   wait_records(100_000 + jobs * 2000);
   check_rings_done();
