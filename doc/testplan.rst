@@ -187,10 +187,10 @@ which keep the load running until it is admitted.
 =============  ============================================================================
 Test           Checks
 =============  ============================================================================
-reload         Bank 1 reloaded 10 (large) or 14 (small) times, alternating plain and
-               reversed codewords, while rings 2 and 3 run on bank 0 and rings 0 and 1
-               pick a bank at random. Every third load fails by CRC, data ID, length,
-               SLVERR or replay: CB_CMD, BANK_STATUS, the load and E2E sources, and
+reload         Bank 1 reloaded 12 times with plain and reversed codewords, while rings
+               2 and 3 run on bank 0 and rings 0 and 1 pick a bank at random. Every
+               second load fails by CRC, data ID, length, SLVERR or replay after a
+               good load: CB_CMD, BANK_STATUS, the load and E2E sources, and
                0x41 for a job on that bank afterwards. A job admitted while a load is
                queued gets 0x41. Single flips in a data bit and a check bit with one job
                reading each: ECC_CORR, ECC_LAST, source 10 and the record equal to its

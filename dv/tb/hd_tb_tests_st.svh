@@ -12,6 +12,7 @@ int st_bank = 1;
 // self-test fetches and record order on the bus
 int unsigned st_fetches = 0;
 bit order_check = 0;
+int unsigned order_records = 0;
 int last_slot[4] = '{-1, -1, -1, -1};
 
 always @(posedge clk) begin
@@ -30,6 +31,7 @@ always @(posedge clk) begin
         fail($sformatf("ring %0d: record to slot %0d after slot %0d", r, slot, last_slot[r]));
       end
       last_slot[r] = slot;
+      order_records++;
     end
   end
 end
@@ -131,6 +133,8 @@ task automatic check_ecc(string what);
   if (banks.last_bank >= 0) begin
     logic [31:0] last = ecc_location(banks.last_bank, banks.last_address, banks.last_uncorrectable);
     reg_check(RegEccLast, last, EccLastMask, {what, ": ECC_LAST"});
+  end else begin
+    reg_check(RegEccLast, 32'h0, 32'h8000_0000, {what, ": ECC_LAST not valid"});
   end
 endtask
 
@@ -260,10 +264,7 @@ task automatic ecc_double(int address, int sample);
 endtask
 
 task automatic test_reload();
-  int rounds = (Cfg.NumCh == 16) ? 10 : 14;
   corrupt_e failures[5] = '{CorruptCrc, CorruptId, CorruptLength, CorruptReadError, CorruptReplay};
-  bit last_good = 1;
-  int failure = 0;
   bring_up(1, 4);
   banks = new(Cfg.NumBanks);
   banks.load_done(0, 0, 1);
@@ -310,17 +311,11 @@ task automatic test_reload();
       background_done = 1;
     end
   join_none
-  for (int round = 0; round < rounds; round++) begin
-    corrupt_e kind = CorruptNone;
-    if (round % 3 == 2) begin
-      kind = failures[failure%5];
-      // a replay only fails right after a committed load
-      if (kind == CorruptReplay && !last_good) kind = CorruptCrc;
-      failure++;
-    end
-    reload_round(round, kind, round % 2 == 1);
-    last_good = (kind == CorruptNone);
-    if (round == 3) begin
+  // every failed load follows a good one, which a replay needs in order to fail
+  for (int round = 0; round < 12; round++) begin
+    corrupt_e kind = (round % 2 == 1) ? failures[(round/2)%5] : CorruptNone;
+    reload_round(round, kind, (round / 2) % 2 == 1);
+    if (round == 4) begin
       int address = WordsPerCodeword * 6 - 1;
       logic [31:0] corrected;
       logic [31:0] data;
@@ -344,6 +339,7 @@ task automatic test_reload();
   wait (background_done);
   wait_quiet();
   order_check = 0;
+  if (order_records == 0) fail("no record write seen by the order check");
   check_bank_jobs(0);
   check_rings_done();
   reg_check(RegFaultStatus, 32'h0, AllSources & ~32'(1 << FsEccCorr), "no fault left");
@@ -704,9 +700,16 @@ task automatic test_selftest();
 
   // a busy self-test is dropped by the engine reset with no outcome
   fetches = st_fetches;
+  // slow reads hold the self-test busy until the clear at the end of the drain
+  mem.latency_min = 3000;
+  mem.latency_max = 3000;
   st_control(0, 1);
   wait_fetch(fetches, "self-test before the engine reset");
+  repeat (100) @(posedge clk);
+  st_check_status(0, 1, StPass, FaultNone, "self-test busy at the engine reset");
   engine_reset("busy self-test");
+  mem.latency_min = 100;
+  mem.latency_max = 400;
   st_check_counts("busy self-test dropped");
   st_check_status(0, 0, StPass, FaultNone, "busy self-test dropped");
   resume_rings();
@@ -779,6 +782,7 @@ task automatic test_selftest();
   for (int r = 0; r < 4; r++) submit_scene(r);
   wait_records(200_000);
   order_check = 0;
+  if (order_records == 0) fail("no record write seen by the order check");
   check_rings_done();
   reg_check(RegFaultStatus, 32'h0, AllSources, "no fault left");
 endtask
@@ -823,6 +827,7 @@ task automatic test_throughput_st();
              per_job, count, target, real'(last - first) / real'(count - 1));
   end else fail($sformatf("only %0d records", record_cycles.size()));
   st_control(0);
+  reg_poll(RegStStatus, 32'h3, 32'h0, 50_000, "self-test idle after the run");
   reg_read(RegStPass, pass);
   reg_read(RegStMismatch, mismatch);
   reg_read(RegStSkip, skip);
