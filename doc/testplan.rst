@@ -200,17 +200,25 @@ reload         Bank 1 reloaded 12 times with plain and reversed codewords, while
                record against the model and against the quiet run of its scene and
                content, and records of each ring written in ring order
 selftest       Known answer, then passes at a 20,000-cycle interval while all rings run
-               (one pass per expiry, no overrun). Mismatch and skip (corrupted CRC) in
-               classes 0, 1 and 2: ST counters, ST_LAST_SIG, sources 18 and 19, the
+               (one pass per expiry, no overrun). Another block of the same shape must
+               give another signature. Mismatch and skip (corrupted CRC) in classes 0,
+               1 and 2: ST counters, ST_STATUS, ST_LAST_SIG, sources 18 and 19, the
                fault pair, SAFE_STATUS, IRQ_STATUS.error and ``irq_error_o``, and the
                engine reset after class 2. Skip for a wrong CRC, data ID, length and
-               SLVERR with FAULT_FIRST naming stream 9. A load of the self-test bank
-               behind a self-test in flight, a self-test triggered during a reload of
-               its bank and the timer running through six reloads (DR7): no mismatch,
-               no skip, the rings unaffected. A self-test pending on an INVALID bank
-               does not read its object or stop the rings, and runs after the load.
-               Overrun at a 500-cycle interval: passes and overruns add up to the
-               expiries
+               SLVERR (fault code in ST_STATUS, FAULT_FIRST naming stream 9), for Kb
+               above N (0x31 and the configuration reject source) and for a double flip
+               in the self-test bank (0x42, bank INVALID). A load of the self-test bank
+               behind a busy self-test, a self-test triggered during a reload of its
+               bank (pending, overrun on a second trigger) and the timer running
+               through six reloads (DR7): no mismatch, no skip, the rings unaffected.
+               Pending on an INVALID bank: no read of the object, the rings run, a
+               setup write is refused (PROG_ERROR[5], source 20), CANCEL withdraws it,
+               and a new trigger runs after the load. A busy self-test dropped by the
+               engine reset with no outcome, a trigger during an engine reset kept
+               pending and run after it, and a pending self-test held in the safe
+               state with two more triggers counted as overruns. Overrun at a 500-cycle
+               interval: passes and overruns add up to the expiries. Records of every
+               ring in ring order throughout
 throughput_st  The throughput run (2,000 jobs, reads of 100 to 400 cycles, write
                back-pressure) with the self-test on at 450,000 cycles on bank 0 with a
                known answer. The rate must be within 1% of the target, and at least one

@@ -586,6 +586,21 @@ task automatic test_selftest();
     check_rings_done();
   end
 
+  // another block of the same shape must change the signature
+  begin
+    logic [31:0] other;
+    wait_pair_idle();
+    st_place(cases.scenes[1]);
+    st_control(0, 1);
+    selftest.count(StMismatch);
+    st_wait_runs(selftest.runs(), "another object");
+    st_check_counts("another object");
+    reg_read(RegStLastSig, other);
+    if (other == selftest.signature) fail("another object gives the same signature");
+    st_place(scene);
+    clear_faults();
+  end
+
   // mismatch and skip in every class
   st_outcome_classes(StMismatch, scene);
   st_outcome_classes(StSkip, scene);
