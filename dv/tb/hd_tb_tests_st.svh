@@ -398,6 +398,10 @@ task automatic st_wait_runs(int unsigned runs, string what, int unsigned limit =
   end
 endtask
 
+task automatic st_wait_idle(string what);
+  reg_poll(RegStStatus, 32'h3, 32'h0, 50_000, {what, ": self-test idle"});
+endtask
+
 task automatic wait_fetch(int unsigned fetches, string what);
   longint unsigned start = cycle;
   while (st_fetches == fetches) begin
@@ -575,6 +579,7 @@ task automatic test_selftest();
     expiries = (cycle - start) / interval;
     stop_traffic();
     wait_quiet();
+    st_wait_idle("interval runs");
     reg_read(RegStPass, pass);
     $display("self-test: %0d passes for %0d expiries with the rings running", pass - runs_before,
              expiries);
@@ -667,6 +672,7 @@ task automatic test_selftest();
   st_control(0);
   stop_traffic();
   wait_quiet();
+  st_wait_idle("timer through reloads");
   begin
     logic [31:0] pass, overrun;
     reg_read(RegStPass, pass);
@@ -775,7 +781,7 @@ task automatic test_selftest();
     repeat (20_000) @(posedge clk);
     st_control(0);
     expiries = (cycle - start) / interval;
-    repeat (10_000) @(posedge clk);
+    st_wait_idle("overrun");
     reg_read(RegStOverrun, overrun);
     reg_read(RegStPass, pass);
     $display("self-test: %0d expiries, %0d passes, %0d overruns", expiries, pass - selftest.pass,
@@ -842,7 +848,7 @@ task automatic test_throughput_st();
              per_job, count, target, real'(last - first) / real'(count - 1));
   end else fail($sformatf("only %0d records", record_cycles.size()));
   st_control(0);
-  reg_poll(RegStStatus, 32'h3, 32'h0, 50_000, "self-test idle after the run");
+  st_wait_idle("throughput run");
   reg_read(RegStPass, pass);
   reg_read(RegStMismatch, mismatch);
   reg_read(RegStSkip, skip);
