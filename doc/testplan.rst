@@ -225,6 +225,26 @@ throughput_st  The throughput run (2,000 jobs, reads of 100 to 400 cycles, write
                self-test must pass with none mismatched or skipped
 =============  ============================================================================
 
+The three tests were run at seed 1 in Verilator on the RTL that contains the
+SECDED code but not yet the self-test, the ECC registers or PROG_ERROR.
+
+=============  ==============  ==============  ==========================================================
+Test           Small           Large           Reason
+=============  ==============  ==============  ==========================================================
+reload         V fail          V fail          ECC_CORR, ECC_UNCORR and ECC_LAST are not built
+                                               (``pslverr``). The record of the job poisoned with 0x42
+                                               has the low-rank status bit set, which no other fault
+                                               code sets
+selftest       not run         not run         The self-test is not built
+throughput_st  not run         not run         The self-test is not built
+=============  ==============  ==============  ==========================================================
+
+Apart from these, the reload test passed every check on both builds: single
+flips in data and check bits were corrected with every record unchanged and
+source 10 raised, the double flip poisoned exactly the job that read it with
+0x42, raised source 11 and left bank 1 INVALID until the reload, and every
+failed load left the bank unselectable.
+
 Results
 -------
 
