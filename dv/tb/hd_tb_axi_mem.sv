@@ -77,7 +77,15 @@ module hd_tb_axi_mem #(
   longint unsigned beat_cycle[longint unsigned];
   int unsigned stray_r = 0;
   int unsigned stray_b = 0;
-  logic [3:0] stray_id = 4'd15;
+  int unsigned stray_window = 0;
+  int stray_id = 15;
+  int unsigned strays_sent = 0;
+
+  // stray beats, on a chosen id or on any id with nothing outstanding when stray_id is negative
+  bit [NumIds-1:0] read_ids_seen = '0;
+  bit [NumIds-1:0] write_ids_seen = '0;
+  int window_state = 0;
+  logic [3:0] window_id = '0;
 
   read_t reads[$];
   write_t writes[$];
@@ -127,6 +135,10 @@ module hd_tb_axi_mem #(
     return writes.size() + responses.size() + reads.size();
   endfunction
 
+  function automatic int unsigned writes_pending();
+    return writes.size() + responses.size() + wlengths.size() + burst_data.size();
+  endfunction
+
   function automatic void drop_all();
     reads.delete();
     writes.delete();
@@ -145,6 +157,27 @@ module hd_tb_axi_mem #(
     return $urandom_range(99) < percent;
   endfunction
 
+  function automatic int free_id(bit [NumIds-1:0] busy, bit [NumIds-1:0] seen);
+    int choices[$];
+    if (stray_id >= 0) return busy[stray_id] ? -1 : stray_id;
+    for (int id = 0; id < NumIds; id++) if (!busy[id] && seen[id]) choices.push_back(id);
+    if (choices.size() == 0)
+      for (int id = 0; id < NumIds; id++) if (!busy[id]) choices.push_back(id);
+    if (choices.size() == 0) return -1;
+    return choices[$urandom_range(choices.size()-1)];
+  endfunction
+
+  function automatic void note_stray();
+    mark_cycle = cycle;
+    mark_count++;
+    strays_sent++;
+  endfunction
+
+  function automatic bit read_busy(logic [3:0] id);
+    foreach (reads[i]) if (reads[i].id == id) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic void check_ax(hd_axi_ax_t ax, string channel);
     longint unsigned last = ax.addr + longint'((ax.len + 1) * Bytes) - 1;
     if (ax.burst != 2'b01) fail($sformatf("%s burst type %0d", channel, ax.burst));
@@ -161,8 +194,9 @@ module hd_tb_axi_mem #(
     if (!rst_ni) begin
       rsp_o <= '0;
       drop_all();
+      window_state = 0;
     end else begin
-      automatic logic r_taken, b_taken;
+      automatic logic r_taken, b_taken, window_open;
       cycle++;
 
       // read addresses
@@ -175,6 +209,7 @@ module hd_tb_axi_mem #(
         read.beats = req_i.ar.len + 1;
         read.sent = 0;
         read.ready_at = cycle + $urandom_range(latency_max, latency_min);
+        read_ids_seen[read.id] = 1'b1;
         reads.push_back(read);
         reads_outstanding++;
         reads_accepted++;
@@ -182,7 +217,15 @@ module hd_tb_axi_mem #(
         if (reads_outstanding > AxiMaxOutstanding)
           fail($sformatf("%0d reads outstanding", reads_outstanding));
       end
-      rsp_o.ar_ready <= chance(ar_ready_percent);
+      // hold ARREADY low until an AR waits on an idle id, send a stray beat on that id, then
+      // release, so the beat falls between ARVALID and ARREADY
+      window_open = window_state == 0 && stray_window > 0 && req_i.ar_valid && !rsp_o.ar_ready;
+      if (window_open && !read_busy(req_i.ar.id)) begin
+        window_state = 1;
+        window_id = req_i.ar.id;
+      end
+      if (window_state > 0 || (stray_window > 0 && window_state == 0)) rsp_o.ar_ready <= 1'b0;
+      else rsp_o.ar_ready <= chance(ar_ready_percent);
 
       // read data, interleaved across ids
       r_taken = rsp_o.r_valid && req_i.r_ready;
@@ -192,10 +235,15 @@ module hd_tb_axi_mem #(
              rsp_o.r_id,
              reads_outstanding
              ));
+      if (window_state == 2 && r_taken) begin
+        window_state = 0;
+        stray_window--;
+      end
       if (!rsp_o.r_valid || r_taken) begin
         automatic int ready[$];
         automatic bit [NumIds-1:0] stray_busy = '0;
         automatic bit [NumIds-1:0] id_seen = '0;
+        automatic int stray_pick = -1;
         rsp_o.r_valid <= 1'b0;
         foreach (reads[i]) begin
           stray_busy[reads[i].id] = 1'b1;
@@ -204,15 +252,18 @@ module hd_tb_axi_mem #(
             if (reads[i].ready_at <= cycle) ready.push_back(i);
           end
         end
-        if (stray_r > 0 && !stray_busy[stray_id]) begin
-          stray_r--;
-          mark_cycle = cycle;
-          mark_count++;
+        if (req_i.ar_valid) stray_busy[req_i.ar.id] = 1'b1;
+        if (window_state == 1) stray_pick = window_id;
+        else if (stray_r > 0) stray_pick = free_id(stray_busy, read_ids_seen);
+        if (stray_pick >= 0) begin
+          if (window_state == 1) window_state = 2;
+          else stray_r--;
+          note_stray();
           rsp_o.r_valid <= 1'b1;
-          rsp_o.r_id <= stray_id;
+          rsp_o.r_id <= 4'(stray_pick);
           rsp_o.r_resp <= AxiRespOkay;
-          rsp_o.r_last <= 1'b1;
-          rsp_o.r_data <= '0;
+          rsp_o.r_last <= 1'($urandom_range(1));
+          for (int w = 0; w < DataW / 32; w++) rsp_o.r_data[32*w+:32] <= $urandom;
         end else if (ready.size() > 0) begin
           automatic int pick = ready[$urandom_range(ready.size()-1)];
           automatic read_t read = reads[pick];
@@ -248,6 +299,7 @@ module hd_tb_axi_mem #(
         write.id = req_i.aw.id;
         write.addr = req_i.aw.addr;
         write.beats = req_i.aw.len + 1;
+        write_ids_seen[write.id] = 1'b1;
         writes.push_back(write);
         writes_accepted++;
         last_aw_cycle = cycle;
@@ -295,13 +347,18 @@ module hd_tb_axi_mem #(
       // write responses, in order
       b_taken = rsp_o.b_valid && req_i.b_ready;
       if (!rsp_o.b_valid || b_taken) begin
+        automatic bit [NumIds-1:0] write_busy = '0;
+        automatic int stray_pick = -1;
+        foreach (writes[i]) write_busy[writes[i].id] = 1'b1;
+        foreach (responses[i]) write_busy[responses[i].id] = 1'b1;
+        if (req_i.aw_valid) write_busy[req_i.aw.id] = 1'b1;
+        if (stray_b > 0) stray_pick = free_id(write_busy, write_ids_seen);
         rsp_o.b_valid <= 1'b0;
-        if (stray_b > 0 && responses.size() == 0 && writes.size() == 0) begin
+        if (stray_pick >= 0) begin
           stray_b--;
-          mark_cycle = cycle;
-          mark_count++;
+          note_stray();
           rsp_o.b_valid <= 1'b1;
-          rsp_o.b_id <= stray_id;
+          rsp_o.b_id <= 4'(stray_pick);
           rsp_o.b_resp <= AxiRespOkay;
         end else if (responses.size() > 0) begin
           if (responses[0].ready_at <= cycle) begin

@@ -1178,6 +1178,48 @@ task automatic test_bank();
   check_rings_done();
 endtask
 
+// stray R and B beats under traffic
+task automatic stray_phase(string what, int unsigned r_beats, int unsigned window_beats,
+                           int unsigned b_beats);
+  longint unsigned start = cycle;
+  int unsigned marks;
+  wait_pair_idle();
+  marks = mem.mark_count;
+  mem.stray_r = r_beats;
+  mem.stray_window = window_beats;
+  mem.stray_b = b_beats;
+  fork
+    expect_pair(marks, what);
+    for (int j = 0; j < 8; j++) submit_scene(j % 4);
+  join
+  while (mem.stray_r + mem.stray_b + mem.stray_window > 0 && cycle - start < 400_000) begin
+    @(posedge clk);
+  end
+  if (mem.stray_r + mem.stray_b + mem.stray_window > 0) fail($sformatf("%s: not all sent", what));
+  wait_records(400_000);
+  reg_check(RegFaultStatus, 32'(1 << FsAxiStray), '1, {what, ": FAULT_STATUS"});
+  reg_check(RegFaultFirst, 32'h8000_0000 | 32'(FsAxiStray), 32'h8000_001F, {what, ": FAULT_FIRST"});
+endtask
+
+task automatic test_stray();
+  bring_up(1, 4);
+  consumer_run = 1;
+  mem.aw_ready_percent = 50;
+  mem.w_ready_percent = 50;
+  mem.b_delay_max = 60;
+  mem.stray_id = -1;
+  for (int r = 0; r < 4; r++) submit_scene(r);
+  wait_records(200_000);
+
+  stray_phase("stray R beat on an idle id", 1, 0, 0);
+  stray_phase("stray B beat on an idle id", 0, 0, 1);
+  stray_phase("stray R and B beats on idle ids", 6, 0, 6);
+  stray_phase("stray R beat before ARREADY", 0, 1, 0);
+  stray_phase("stray beats of every kind", 6, 6, 6);
+  $display("%0d stray beats sent", mem.strays_sent);
+  check_rings_done();
+endtask
+
 // measurements
 task automatic test_throughput();
   int jobs = 200;
@@ -1247,7 +1289,8 @@ string test_names[$] = '{
     "throughput",
     "accuracy",
     "classes",
-    "bank"
+    "bank",
+    "stray"
 };
 
 `define HD_TB_TEST(name) \
@@ -1275,3 +1318,4 @@ string test_names[$] = '{
 `HD_TB_TEST(accuracy)
 `HD_TB_TEST(classes)
 `HD_TB_TEST(bank)
+`HD_TB_TEST(stray)
