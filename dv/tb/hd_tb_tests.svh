@@ -495,6 +495,53 @@ task automatic access_after_service();
   reg_write(RegRetry, 32'h3);
 endtask
 
+function automatic bit bus_quiet(bit reads_too);
+  if (axi_req.aw_valid || axi_req.w_valid || mem.writes_pending() > 0) return 0;
+  return !reads_too || (!axi_req.ar_valid && mem.reads_outstanding == 0);
+endfunction
+
+// phase 0 idle, 1 descriptor or snapshot reads open, 2 snapshot read and no record yet
+task automatic reset_in_phase(bit full_reset, int phase);
+  string what = $sformatf("%s in phase %0d", full_reset ? "rst_ni" : "engine reset", phase);
+  longint unsigned start;
+  logic [15:0] index;
+  longint unsigned beat;
+  wait_records(300_000);
+  start = cycle;
+  while (!bus_quiet(1'b1) && cycle - start < 100_000) @(posedge clk);
+  if (phase > 0) begin
+    longint unsigned submitted_at = mem.cycle;
+    submit_scene(0);
+    index = desc_prod[0] - 16'd1;
+    beat  = model.rings[0].expected[int'(index)].snap_last_beat;
+    start = cycle;
+    forever begin
+      @(posedge clk);
+      if (phase == 1 && mem.reads_outstanding > 0 && bus_quiet(1'b0)) break;
+      if (phase == 2 && bus_quiet(1'b1) && mem.beat_cycle.exists(beat)) begin
+        if (mem.beat_cycle[beat] > submitted_at) break;
+      end
+      if (cycle - start > 100_000 || model.rings[0].accepted.exists(int'(index))) begin
+        fail($sformatf("%s: phase not reached", what));
+        break;
+      end
+    end
+  end else if (!bus_quiet(1'b1)) begin
+    fail($sformatf("%s: bus not quiet", what));
+  end
+  consumer_run = 0;
+  if (full_reset) begin
+    reset_block(3);
+  end else begin
+    $display("%s requested at %0t", what, $time);
+    reg_write(RegCtrl, 32'h3);
+    access_after_service();
+  end
+  recover_after_reset(full_reset);
+  submit_scene(1);
+  wait_records(100_000);
+endtask
+
 task automatic test_reset();
   int jobs = 24;
   int k;
@@ -528,6 +575,12 @@ task automatic test_reset();
   reg_check(RegBankStatus, 32'h2, 32'h3, "bank 0 stays VALID");
   recover_after_reset(0);
   wait_records(jobs * 6000);
+
+  // each reset with the block idle, fetching and computing
+  for (int phase = 0; phase < 3; phase++) begin
+    reset_in_phase(1'b1, phase);
+    reset_in_phase(1'b0, phase);
+  end
 
   // SLVERR on record k, OKAY on k + 1, then rst_ni before the retry of k
   k = desc_prod[0];
@@ -595,6 +648,7 @@ task automatic test_limits();
   int kb = Cfg.NumBasis;
   int k = Cfg.NumAngles;
   int slot_snap = Cfg.SlotSamples / Cfg.MaxVirt;
+  logic [15:0] single;
   bring_up(1, 4);
   consumer_run = 1;
 
@@ -625,6 +679,7 @@ task automatic test_limits();
   submit_shape(2, FaultCfgRange, 1, 1, 1, 1, 2, Cfg.MaxVirt + 1);
   submit_shape(2, FaultCfgRange, 4, 1, 1, 0, 4, 4);
   submit_shape(3, FaultNone, 4, 1, 1, 1, 4, 4, 1);
+  single = desc_prod[3] - 16'd1;
   submit_shape(3, FaultCfgRange, 4, 1, 1, 1, 4, 4, 0);
   submit_shape(3, FaultCfgRange, 4, 1, 1, 1, 4, 4, Cfg.BankCodewords + 1);
   submit_shape(3, FaultCfgRange, 4, 1, 1, 1, 4, 4, Cfg.BankCodewords, Cfg.NumBanks);
@@ -636,6 +691,20 @@ task automatic test_limits();
   check_rings_done();
   reg_check(RegFaultStatus, 32'(1 << FsCfgReject), 32'(1 << FsCfgReject),
             "configuration reject source");
+
+  // one codeword: a plateau of width 1 with both neighbours outside the range, so a peak at the edge
+  if (model.rings[3].accepted.exists(int'(single))) begin
+    bytes_t data = model.rings[3].accepted[int'(single)];
+    logic [31:0] peak = get_le(data, 32, 4);
+    if (data[25] != 8'd1 || peak != 0 || data[27] != 8'h01) begin
+      fail($sformatf(
+           "one-codeword job: %0d peaks, index and offset %08x, edge mask %02x",
+           data[25],
+           peak,
+           data[27]
+           ));
+    end
+  end
 endtask
 
 // alive sources
@@ -795,8 +864,10 @@ task automatic test_safe();
   own_before = own_alive_count;
   repeat (10_000) @(posedge clk);
   if (8'(own_alive_count - own_before) < 8'd9 || 8'(own_alive_count - own_before) > 8'd11)
-    fail($sformatf("own counter moved by %0d in 10,000 cycles of the safe state",
-                   8'(own_alive_count - own_before)));
+    fail($sformatf(
+         "own counter moved by %0d in 10,000 cycles of the safe state",
+         8'(own_alive_count - own_before)
+         ));
   reg_write(RegWatchdog, 32'h1_0000);
 
   // leave by the engine reset
@@ -1241,7 +1312,7 @@ task automatic test_throughput();
     int count = record_cycles.size() - 4;
     real mean_index = 0.0, mean_cycle = 0.0, covariance = 0.0, variance = 0.0;
     first = record_cycles[4];
-    last = record_cycles[record_cycles.size()-1];
+    last  = record_cycles[record_cycles.size()-1];
     for (int i = 4; i < record_cycles.size(); i++) begin
       mean_index += real'(i) / real'(count);
       mean_cycle += real'(record_cycles[i] - first) / real'(count);
