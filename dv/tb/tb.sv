@@ -91,6 +91,65 @@ module tb;
   hd_ref_model model;
   hd_case_file cases;
 
+  // records decoded by the model, one a cycle, for the cover points
+  typedef struct {
+    int ring;
+    logic [15:0] index;
+    logic [7:0] fault;
+    logic [7:0] status;
+    logic [7:0] edge_mask;
+    bit even_plateau;
+    bit counter_wrap;
+  } record_event_t;
+
+  record_event_t record_events[$];
+  bit wrapped_jobs[int];
+  logic cover_valid = 1'b0;
+  record_event_t cover_record;
+
+  always @(posedge clk) begin
+    cover_valid <= 1'b0;
+    if (record_events.size() > 0) begin
+      cover_valid  <= 1'b1;
+      cover_record <= record_events.pop_front();
+    end
+  end
+
+  hd_tb_cover #(
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) cover_points (
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .apb_req_i            (apb_req),
+      .apb_rsp_i            (apb_rsp),
+      .axi_req_i            (axi_req),
+      .axi_rsp_i            (axi_rsp),
+      .record_valid_i       (cover_valid),
+      .record_ring_i        (2'(cover_record.ring)),
+      .record_index_i       (cover_record.index),
+      .record_fault_i       (cover_record.fault),
+      .record_status_i      (cover_record.status),
+      .record_edge_i        (cover_record.edge_mask),
+      .record_even_plateau_i(cover_record.even_plateau),
+      .record_counter_wrap_i(cover_record.counter_wrap)
+  );
+
+  function automatic void note_record(int ring, int index, const ref bytes_t data);
+    record_event_t event_data;
+    event_data.ring = ring;
+    event_data.index = 16'(index);
+    event_data.fault = data[22];
+    event_data.status = data[23];
+    event_data.edge_mask = data[27];
+    event_data.even_plateau = 0;
+    for (int p = 0; p < int'(data[25]) && p < 4; p++) begin
+      if (!data[27][p] && get_le(data, 34 + 8 * p, 2) == 32'd16384) event_data.even_plateau = 1;
+    end
+    event_data.counter_wrap = wrapped_jobs.exists(ring * 65536 + index) && data[22] == 8'h00;
+    record_events.push_back(event_data);
+  endfunction
+
   // safety manager
   int unsigned reset_age = 0;
   int unsigned pair_faults = 0;
@@ -202,6 +261,7 @@ module tb;
   logic [15:0] desc_prod[4];
   logic [15:0] host_cons[4];
   logic [15:0] desc_counter[4];
+  logic [15:0] last_desc_counter[4];
   logic [15:0] snap_counter[4];
   logic [15:0] cb_counter;
   int ring_size_log2[4];
@@ -240,6 +300,9 @@ module tb;
     bytes_t data = mem.records[0].data;
     longint unsigned addr = mem.records[0].addr;
     logic [1:0] resp = mem.records[0].resp;
+    int owner = -1;
+    int record_index = int'(get_le(data, 20, 2));
+    bit fresh;
     mem.records_cycle = mem.records[0].cycle;
     void'(mem.records.pop_front());
     if (data.size() != 64) begin
@@ -251,6 +314,8 @@ module tb;
       return;
     end
     if (model == null) return;
+    for (int r = 0; r < 4; r++) if (model.rings[r].owns(addr)) owner = r;
+    fresh = owner >= 0 && !model.rings[owner].accepted.exists(record_index);
     for (int r = 0; r < 4; r++) begin
       int index = int'(get_le(data, 20, 2));
       if (!model.rings[r].owns(addr)) continue;
@@ -268,6 +333,9 @@ module tb;
       end
     end
     model.check_record(addr, data);
+    if (fresh && model.rings[owner].accepted.exists(record_index)) begin
+      note_record(owner, record_index, data);
+    end
   endfunction
 
   // object writers
@@ -427,6 +495,10 @@ module tb;
     if (desc_corrupt == CorruptReplay) counter = desc_counter[ring] - 16'd1;
     else desc_counter[ring]++;
     if (desc_counter_set >= 0) counter = 16'(desc_counter_set);
+    if (counter < last_desc_counter[ring] && 16'(counter - last_desc_counter[ring]) < 16'd256) begin
+      wrapped_jobs[ring*65536+int'(index)] = 1;
+    end
+    last_desc_counter[ring] = counter;
     object =
         build_object(stream_id(StreamDesc0 + ring), counter, payload, desc_corrupt, mark_offset);
     mem.write_bytes(slot_addr, object);
@@ -527,6 +599,7 @@ module tb;
     for (int r = 0; r < 4; r++) begin
       // start the descriptor counters near the wrap to cross it inside the window
       desc_counter[r] = 16'hFFFC + 16'(r);
+      last_desc_counter[r] = desc_counter[r] - 16'd1;
       snap_counter[r] = 16'(r * 1000);
       consume_enable[r] = 1;
       ring_size_log2[r] = 4;
