@@ -68,7 +68,7 @@ task automatic check_access_rules();
   logic [31:0] data;
   logic [11:0] undefined[$] = '{
       12'h00C,
-      12'h030,
+      12'h034,
       12'h03C,
       12'h050,
       12'h0FC,
@@ -79,7 +79,7 @@ task automatic check_access_rules();
       12'h23C,
       12'h300,
       12'h3FC,
-      12'h428,
+      12'h434,
       12'h43C,
       12'h480,
       12'h4FC,
@@ -1249,6 +1249,140 @@ task automatic test_bank();
   check_rings_done();
 endtask
 
+// register writes that meet running state
+task automatic refused_write(logic [11:0] addr, logic [31:0] data, int bit_index, string what);
+  wait_pair_idle();
+  reg_write(addr, data, 1'b1);
+  repeat (8) @(posedge clk);
+  reg_check(RegProgError, 32'(1 << bit_index), 32'h7F, {what, ": PROG_ERROR"});
+  reg_check(RegFaultStatus, 32'(1 << FsProgError), 32'h1F_FFFF, {what, ": FAULT_STATUS"});
+  if (fault_pair != FaultPairFault) fail($sformatf("%s: fault pair %b", what, fault_pair));
+  reg_write(RegProgError, 32'h7F);
+  reg_check(RegProgError, 32'h0, 32'h7F, {what, ": PROG_ERROR after clearing"});
+  wait_pair_idle();
+endtask
+
+// value checks complete with pslverr but are no programming error
+task automatic value_refused(logic [11:0] addr, logic [31:0] data, string what);
+  reg_write(addr, data, 1'b1);
+  repeat (8) @(posedge clk);
+  reg_check(RegProgError, 32'h0, 32'h7F, {what, ": PROG_ERROR"});
+  reg_check(RegFaultStatus, 32'h0, 32'(1 << FsProgError), {what, ": programming error source"});
+endtask
+
+task automatic test_progerr();
+  logic [31:0] data;
+  logic [15:0] cons;
+  bit error;
+  int unsigned polls;
+  bring_up(2, 4);
+  consumer_run = 1;
+  reg_check(RegProgError, 32'h0, '1, "PROG_ERROR after setup");
+  mem.latency_min = 300;
+  mem.latency_max = 400;
+
+  // ring-position writes to an enabled ring with jobs in flight
+  for (int j = 0; j < 4; j++) submit_scene(0);
+  wait_admitted(0, desc_prod[0] - 16'd4);
+  reg_read(ring_reg(0, OffDescCons), data);
+  cons = data[15:0];
+  refused_write(ring_reg(0, OffDescCons), 32'(cons + 16'd5), 0, "DESC_CONS of an enabled ring");
+  reg_read(ring_reg(0, OffDescCons), data);
+  if (16'(data[15:0] - cons) > 16'(desc_prod[0] - cons))
+    fail($sformatf(
+         "DESC_CONS reads %0d after a refused write, admitted %0d to %0d",
+         data[15:0],
+         cons,
+         desc_prod[0]
+         ));
+  refused_write(ring_reg(0, OffRingSize), 32'h5, 0, "RING_SIZE of an enabled ring");
+  reg_check(ring_reg(0, OffRingSize), 32'h4, 32'hF, "RING_SIZE after a refused write");
+  refused_write(ring_reg(0, OffRecCounter), 32'h1234, 0, "REC_COUNTER of an enabled ring");
+  wait_records(200_000);
+  reg_poll(ring_reg(0, OffCplProd), 32'hFFFF, 32'(desc_prod[0]), 200_000,
+           "CPL_PROD after refused writes");
+
+  // disabled with an admitted job in flight, then the first write after the ring goes idle
+  for (int j = 0; j < 4; j++) submit_scene(0);
+  wait_admitted(0, desc_prod[0] - 16'd4);
+  reg_write(ring_reg(0, OffRingCtrl), 32'h0);
+  reg_read(ring_reg(0, OffDescCons), data);
+  cons = data[15:0];
+  reg_check(ring_reg(0, OffRingStatus), 32'h0, 32'h5, "ring 0 disabled and busy");
+  refused_write(ring_reg(0, OffDescCons), 32'(cons - 16'd1), 0, "DESC_CONS of a busy ring");
+  refused_write(ring_reg(1, OffRecCounter), 32'h0, 1, "REC_COUNTER of an enabled idle ring");
+  host.poll_then_access(ring_reg(0, OffRingStatus), 32'h4, 32'h4, 200_000, 1'b1, ring_reg(
+                        0, OffDescCons), 32'(cons - 16'd1), data, error, polls);
+  if (error) fail("DESC_CONS written in the first cycle after IDLE got pslverr");
+  reg_check(RegProgError, 32'h0, 32'h7F, "PROG_ERROR after the write to an idle ring");
+  reg_check(ring_reg(0, OffDescCons), 32'(cons - 16'd1), 32'hFFFF, "DESC_CONS taken when idle");
+  reg_check(ring_reg(0, OffCplProd), 32'(cons - 16'd1), 32'hFFFF, "CPL_PROD follows DESC_CONS");
+
+  // the job before cons runs again and rewrites its record bit for bit
+  model.rings[0].rewrites_allowed = 1;
+  reg_write(ring_reg(0, OffRecCounter), 32'(cons - 16'd1));
+  host_cons[0] = cons - 16'd1;
+  reg_write(ring_reg(0, OffCplHostCons), 32'(host_cons[0]));
+  reg_write(stream_reg(StreamDesc0, OffStreamCtrl), 32'h8000_0101);
+  reg_write(stream_reg(StreamSnap0, OffStreamCtrl), 32'h8000_0101);
+  reg_write(ring_reg(0, OffRingCtrl), 32'h1);
+  wait_records(200_000);
+  reg_poll(ring_reg(0, OffCplProd), 32'hFFFF, 32'(desc_prod[0]), 200_000, "CPL_PROD after rewind");
+
+  // a second load start while one runs
+  start_codebook(1, CorruptNone, 1'b1);
+  refused_write(RegCbCmd, 32'h8000_0001, 4, "CB_CMD START while a load runs");
+  finish_codebook(1, 1'b1);
+
+  // calibration set of an admitted job
+  submit_scene(2);
+  wait_admitted(2, desc_prod[2] - 16'd1);
+  refused_write(RegCalBase, 32'h0000_3000, 6, "calibration of a set in use");
+  reg_check(RegCalBase, 32'h0000_4000, '1, "calibration after a refused write");
+  reg_write(RegCalBase + RegCalSetStride, 32'h0000_3000);
+  reg_check(RegCalBase + RegCalSetStride, 32'h0000_3000, '1, "calibration of an unused set");
+  reg_write(RegCalBase + RegCalSetStride, 32'h0000_4000);
+  wait_records(200_000);
+
+  // value checks
+  value_refused(RegCredit, 32'h0, "CREDIT of 0");
+  value_refused(RegOwnAlive, 32'h0, "OWN_ALIVE of 0");
+  value_refused(RegStInterval, 32'h0, "ST_INTERVAL of 0");
+  reg_write(ring_reg(3, OffRingCtrl), 32'h0);
+  reg_poll(ring_reg(3, OffRingStatus), 32'h4, 32'h4, 200_000, "ring 3 idle");
+  value_refused(ring_reg(3, OffRingSize), 32'h0, "RING_SIZE of 0");
+  reg_write(ring_reg(3, OffRingCtrl), 32'h1);
+
+  // an engine reset requested again while it drains completes once
+  for (int j = 0; j < 8; j++) submit_scene(j % 4);
+  wait_busy_bus();
+  consumer_run = 0;
+  reg_write(RegCtrl, 32'h3);
+  reg_check(RegStatus, 32'h4, 32'h4, "STATUS.RESET_BUSY before the second request");
+  reg_write(RegCtrl, 32'h2);
+  reg_poll(RegStatus, 32'h5, 32'h1, 200_000, "engine reset");
+  reg_check(RegCtrl, 32'h0, 32'h3, "CTRL after a second engine reset request");
+  reg_check(RegProgError, 32'h0, 32'h7F, "PROG_ERROR after the engine reset");
+  recover_after_reset(0);
+  wait_records(300_000);
+
+  // self-test setup while a self-test is pending
+  reg_write(RegCtrl, 32'h0);
+  reg_write(RegStCtrl, 32'h2);
+  reg_check(RegStStatus, 32'h1, 32'h3, "self-test pending");
+  refused_write(RegStAddrLo, 32'h0000_1000, 5, "self-test setup while pending");
+  reg_check(RegStAddrLo, 32'h0, '1, "ST_ADDR_LO after a refused write");
+  reg_write(RegStCtrl, 32'h4);
+  reg_check(RegStStatus, 32'h0, 32'h3, "self-test cancelled");
+  reg_write(RegStAddrLo, 32'h0000_1000);
+  reg_check(RegStAddrLo, 32'h0000_1000, '1, "ST_ADDR_LO once idle");
+  reg_write(RegCtrl, 32'h1);
+
+  for (int r = 0; r < 4; r++) submit_scene(r);
+  wait_records(200_000);
+  check_rings_done();
+endtask
+
 // stray R and B beats under traffic
 task automatic stray_phase(string what, int unsigned r_beats, int unsigned window_beats,
                            int unsigned b_beats);
@@ -1361,7 +1495,8 @@ string test_names[$] = '{
     "accuracy",
     "classes",
     "bank",
-    "stray"
+    "stray",
+    "progerr"
 };
 
 `define HD_TB_TEST(name) \
@@ -1390,3 +1525,4 @@ string test_names[$] = '{
 `HD_TB_TEST(classes)
 `HD_TB_TEST(bank)
 `HD_TB_TEST(stray)
+`HD_TB_TEST(progerr)

@@ -681,7 +681,7 @@ module tb;
   endtask
 
   task automatic clear_faults();
-    reg_write(RegFaultStatus, 32'hFFFFF);
+    reg_write(RegFaultStatus, 32'h1F_FFFF);
     reg_write(RegIrqStatus, 32'h10F);
   endtask
 
