@@ -76,7 +76,8 @@ module hd_tb_cover #(
   // bank states seen from commands, codebook reads and BANK_STATUS
   hd_bank_state_e bank_seen[4];
   int load_bank;
-  logic rst_seen;
+  // low at the start, so the reset that opens every test is not counted in a phase
+  logic rst_seen = 1'b0;
 
   // events of this cycle
   logic ev_priority;
