@@ -46,9 +46,20 @@ The memory model returns each read burst after a latency drawn uniformly from
 of different IDs at random. AR, AW and W ready and the B delay are random. It
 checks every burst for INCR type, full width, at most 16 beats, no 4 KB
 crossing, zero attributes and full strobes, and counts the reads in flight.
-A test can answer a chosen read beat or record write with SLVERR, inject stray
-R and B beats, and mark the beat that carries a corruption. ``rst_ni`` drops
-every open transaction of the model.
+A test can answer a chosen read beat or record write with SLVERR and mark the
+beat that carries a corruption. ``rst_ni`` drops every open transaction of the
+model.
+
+The memory model can also send stray beats, each counted as a marked beat:
+
+* an R beat on an ID with no read outstanding,
+* an R beat on the ID of an AR that it holds between ARVALID and ARREADY. It
+  keeps ARREADY low until an AR waits on an ID with nothing outstanding, sends
+  the beat, and raises ARREADY no earlier than the cycle after the beat,
+* a B response on a write ID with no write outstanding and no AW waiting.
+
+A stray R beat carries random data and a random RLAST. The ID is chosen among
+those that the design has used on that channel, or is fixed by the test.
 
 The safety manager flags a fault pair code other than 2'b01 and 2'b10 and any
 unknown value on an output. After each injected corruption it measures the
@@ -96,7 +107,8 @@ Tests
 -----
 
 The status columns give the result at seed 1 in Verilator (V) and in the team
-simulator (S), on the RTL of the current landing.
+simulator (S), on the RTL of the current landing. "S not run" marks a test
+that is new or changed since its last run in the team simulator.
 
 
 ==========  ==================================================================  ======================  ============  ============
@@ -112,8 +124,9 @@ e2e         Corrupted CRC, replayed, reordered, wrong data ID and wrong length  
             beats: fault code and no angles, other rings continue, fault pair
             within 32 cycles. A job on a bank whose load failed is admitted
             before the next load starts
-limits      Every descriptor limit at and one above its value, alignment,       DR2, Kb above N         V pass,       V pass,
-            invalid bank, configuration reject source                                                   S pass        S pass
+limits      Every descriptor limit at and one above its value, alignment,       DR2, Kb above N, edge   V pass,       V pass,
+            invalid bank, configuration reject source. A job of one codeword                            S not run     S not run
+            reports one peak at index 0 with offset 0 and its edge flag
 skip        Gap window 1 with a descriptor SLVERR, a snapshot CRC fault, a job  DR3, counter wrap       V pass,       V pass,
             poisoned while the ring's previous snapshot is in flight, and                               S pass        S pass
             snapshot counters 12, 11, 13, 14
@@ -121,10 +134,13 @@ slverr      SLVERR mid-snapshot, DECERR on a descriptor, a record write         
             retried once, retries run out (ring stops, writes nothing more),                            S pass        S pass
             host recovery
 reset       rst_ni and engine reset with a W burst open and reads               DR4, DR5, use case 5    V pass,       V pass,
-            outstanding, recovery with every record once, then SLVERR on                                S pass        S pass
-            record k, OKAY on k + 1, rst_ni, recovery. After the engine reset
-            STATUS is read back to back and a write is made in the cycle
-            after the read that shows IN_SERVICE
+            outstanding, then each reset with the block idle, with only reads                           S not run     S not run
+            open and with no transfer open while a job computes, recovery
+            with every record once after each, then SLVERR on record k, OKAY
+            on k + 1, rst_ni, recovery. The first access after rst_ni waits
+            for ``pready``. After each engine reset STATUS is read back to
+            back and a write is made in the cycle after the read that shows
+            IN_SERVICE
 rank        All-zero block, one zero channel, two identical channels: rank,     DR6                     V pass,       V pass,
             low-rank flag, no peaks at rank 0                                                           S pass        S pass
 alive       Every source: window maximum passes, one past it fails, stall,      Use case 3              V pass,       V pass,
@@ -149,7 +165,23 @@ admission   A ring whose host stops consuming does not block the others,        
             highest priority first, round-robin among equals                                            S pass        S pass
 fullscale   Samples of -32768 with L x S = 256, a plateau across the codebook   DR12, DR8               V pass,       V pass,
                                                                                                         S pass        S pass
-throughput  Cycles per record in steady state and worst latency, at read        Throughput, latency,    V pass        V pass
+stray       Under traffic on all four rings: a stray R beat on an idle ID, a    DR4                     V pass,       V pass,
+            stray B response on an idle write ID, six of each, one R beat                               S not run     S not run
+            between ARVALID and ARREADY, then six of every kind. The fault
+            pair within 32 cycles, FAULT_STATUS holds only the stray source,
+            FAULT_FIRST names it, every record is right and every job has
+            exactly one
+progerr     Ring-position writes to an enabled ring with jobs in flight and to  Registers               V fail,       V fail,
+            a disabled ring that is not idle: pslverr, nothing changed,                                 S not run     S not run
+            PROG_ERROR bit, programming error source and fault pair, records
+            and CPL_PROD right. DESC_CONS written in the first cycle after
+            the read that shows IDLE is taken, and the rewound job rewrites
+            its record bit for bit. CB_CMD START during a load, a
+            calibration write to a set in use, a self-test setup write while
+            one is pending (PROG_ERROR bits 4 to 6), the value checks that
+            leave PROG_ERROR clear, and a second ENG_RESET during an engine
+            reset
+throughput  Cycles per record in steady state and worst latency, at read        Throughput, latency,    V fail        V pass
             latency 100 to 400 with write back-pressure (2,000 jobs)            DR9
 accuracy    Peak indices and offsets over 2,000 random scenes                   Accuracy                V fail        V fail
 ==========  ==================================================================  ======================  ============  ============
@@ -157,19 +189,24 @@ accuracy    Peak indices and offsets over 2,000 random scenes                   
 Single and double bit flips through the RAM backdoor (use case 4) are not
 tested, because SECDED is not built yet.
 
+Every test of ``dv/tests.txt`` runs on both builds. Sizes that depend on the
+build (slot capacity, the limits of N, Kb, K, L, V and cw_count, the bank
+count and the bus width) are taken from the configuration struct, and scenes
+from the build's own case files.
+
 Results
 -------
 
 =======================================  ==============  ==============  ========
 Figure                                   Small           Large           Target
 =======================================  ==============  ==============  ========
-Cycles per record, Verilator             256.000         512.000         256, 512
-Worst latency, last snapshot beat to     1,306           2,653           3,000
+Cycles per record, Verilator             256.157         512.000         256, 512
+Worst latency, last snapshot beat to     1,355           2,649           3,000
 record write (cycles), Verilator
-Qualifying scenes with the model's       978 of 1,052    717 of 803      99%
-indices                                  (93.0%)         (89.3%)
-Matched offsets within 0.05 grid step    2,849 of 3,041  2,913 of 3,055  all
-                                         (93.7%)         (95.4%)
+Qualifying scenes with the model's       1,000 of 1,052  738 of 803      99%
+indices                                  (95.1%)         (91.9%)
+Matched offsets within 0.05 grid step    2,885 of 3,064  2,930 of 3,081  all
+                                         (94.2%)         (95.1%)
 =======================================  ==============  ==============  ========
 
 The figures are from seed 1 with 2,000 jobs or scenes, in Verilator. The
@@ -186,8 +223,8 @@ Coverage
 --------
 
 ``dv/coverage.sh`` (``make coverage``) gave these figures for the small build. Every point is
-counted once over all instances of its module. The test plan has no cover
-points yet.
+counted once over all instances of its module. The cover points of the test
+plan are listed below.
 
 ========  ======================  ======================
 Unit      Lines                   Branches
@@ -208,8 +245,102 @@ Total     2963 of 3046 (97.3%)    664 of 714 (93.0%)
 ========  ======================  ======================
 
 
+Cover points
+------------
+
+The cover points are cover properties in ``dv/tb/hd_tb_cover.sv``, which the
+testbench instantiates beside the design. They sample the ports, the APB and
+AXI transfers and every record at its first acceptance by the reference
+model. A run with ``COVERAGE=1`` counts each under its label, and every one
+must be hit by a test of ``dv/tests.txt``.
+
+A reset is placed in the phase that the bus and the host show in its cycle.
+An AW or W transfer waiting, a W burst open or a B response due makes it
+"writing records". Otherwise an AR waiting or a read burst open makes it
+"fetching". Otherwise a published job without its record, on an enabled ring
+with CTRL.ENABLE set, makes it "computing", and with no such job the block is
+"idle". A bank is taken as INVALID after CB_CMD START, LOADING when the
+codebook stream's AR is accepted or BANK_STATUS reads 1, and VALID or INVALID
+as BANK_STATUS reads after the load.
+
+The last column names the tests that hit each point in a coverage run of the
+small build at seed 1 (every test of ``dv/tests.txt`` except ``throughput``
+and ``accuracy``).
+
+===========================  ==========================================================  ==========================
+Label                        Event                                                       Tests
+===========================  ==========================================================  ==========================
+``cp_counter_wrap``          Good record of a job whose descriptor counter wrapped past  frame, skip, e2e and most
+                             0 (descriptor counters start at FFFC + r)                   others
+``cp_low_rank``              Good record with the low-rank flag                          rank, frame and most
+                                                                                         others
+``cp_plateau``               Good record with a peak off the edge at offset +0.5, which  fullscale, limits
+                             only a plateau of even width gives
+``cp_edge_peak``             Good record with an edge flag                               limits
+``cp_kb_above_n``            Record with code 0x31                                       limits, classes
+``cp_fault_11``              Record with code 0x11                                       e2e, skip, classes
+``cp_fault_12``              Record with code 0x12                                       e2e
+``cp_fault_13``              Record with code 0x13                                       e2e
+``cp_fault_14``              Record with code 0x14                                       e2e
+``cp_fault_15``              Record with code 0x15                                       skip, slverr
+``cp_fault_21``              Record with code 0x21                                       e2e, skip
+``cp_fault_22``              Record with code 0x22                                       e2e, skip
+``cp_fault_23``              Record with code 0x23                                       e2e
+``cp_fault_24``              Record with code 0x24                                       e2e
+``cp_fault_25``              Record with code 0x25                                       slverr, classes
+``cp_fault_31``              Record with code 0x31                                       limits, classes
+``cp_fault_32``              Record with code 0x32                                       limits
+``cp_fault_33``              Record with code 0x33                                       limits
+``cp_fault_34``              Record with code 0x34                                       limits
+``cp_fault_35``              Record with code 0x35                                       limits
+``cp_fault_36``              Record with code 0x36                                       limits
+``cp_fault_41``              Record with code 0x41                                       limits, e2e, bank
+``cp_fault_42``              Record with code 0x42                                       none yet
+``cp_fault_51``              Record with code 0x51                                       alive
+``cp_ring_priority``         Record of a ring while an enabled ring of lower priority    admission
+                             waits with a job published earlier
+``cp_ring_round_robin``      Record of a ring right after one of another ring of equal   admission, frame and most
+                             priority that still has jobs waiting                        others
+``cp_bank_invalid_loading``  INVALID to LOADING                                          smoke and every test
+``cp_bank_loading_valid``    LOADING to VALID                                            smoke and every test
+``cp_bank_loading_invalid``  LOADING to INVALID                                          e2e, bank
+``cp_bank_valid_invalid``    VALID to INVALID                                            e2e, bank, progerr
+``cp_rst_idle``              rst_ni with the block idle                                  reset, smoke, safe
+``cp_rst_fetching``          rst_ni while fetching                                       reset
+``cp_rst_computing``         rst_ni while computing                                      reset
+``cp_rst_writing``           rst_ni while writing records                                reset
+``cp_eng_rst_idle``          Engine reset with the block idle                            reset, alive
+``cp_eng_rst_fetching``      Engine reset while fetching                                 reset, classes
+``cp_eng_rst_computing``     Engine reset while computing                                reset, classes, safe
+``cp_eng_rst_writing``       Engine reset while writing records                          reset, progerr
+``cp_selftest_pass``         ST_PASS read as nonzero                                     selftest
+``cp_selftest_mismatch``     ST_MISMATCH read as nonzero, or FAULT_STATUS with source    selftest
+                             18
+``cp_selftest_skip``         ST_SKIP read as nonzero, or FAULT_STATUS with source 19     selftest
+===========================  ==========================================================  ==========================
+
+``cp_fault_42`` needs an uncorrectable codebook word, and the three self-test
+points need the test ``selftest``. Neither test is in ``dv/tests.txt`` yet, so
+the coverage run reports these four as not hit.
+
 Known failures
 --------------
 
-The accuracy run misses both of its targets on both builds (see Results). The
-failing test stays in and is listed in ``known_issues.rst``.
+The accuracy run misses both of its targets on both builds (see Results).
+
+The small build's throughput run gives 256.157 cycles per record at seed 1
+(256.164 at seed 2, 256.112 at seed 3), above the limit of 256.001. It met its
+target before the latest changes to the QR array, the match engine and the
+AXI read engine were merged. All three seeds miss, so the miss does not come
+from one random draw.
+
+``progerr`` fails on both builds, because the refusal of writes that meet
+running state is not built. PROG_ERROR (0x030) answers ``pslverr``, and no
+refused write raises the programming error source or the fault pair. A
+DESC_CONS write to a disabled ring with an admitted job in flight is taken
+instead of refused. The design's own record-order assertion then fails,
+RING_STATUS.IDLE never returns and the ring's remaining records are lost.
+The self-test registers also answer ``pslverr``, because the self-test is not
+built.
+
+Failing tests stay in and are listed in ``known_issues.rst``.
