@@ -68,7 +68,7 @@ task automatic check_access_rules();
   logic [31:0] data;
   logic [11:0] undefined[$] = '{
       12'h00C,
-      12'h030,
+      12'h034,
       12'h03C,
       12'h050,
       12'h0FC,
@@ -79,7 +79,7 @@ task automatic check_access_rules();
       12'h23C,
       12'h300,
       12'h3FC,
-      12'h428,
+      12'h434,
       12'h43C,
       12'h480,
       12'h4FC,
@@ -495,6 +495,53 @@ task automatic access_after_service();
   reg_write(RegRetry, 32'h3);
 endtask
 
+function automatic bit bus_quiet(bit reads_too);
+  if (axi_req.aw_valid || axi_req.w_valid || mem.writes_pending() > 0) return 0;
+  return !reads_too || (!axi_req.ar_valid && mem.reads_outstanding == 0);
+endfunction
+
+// phase 0 idle, 1 descriptor or snapshot reads open, 2 snapshot read and no record yet
+task automatic reset_in_phase(bit full_reset, int phase);
+  string what = $sformatf("%s in phase %0d", full_reset ? "rst_ni" : "engine reset", phase);
+  longint unsigned start;
+  logic [15:0] index;
+  longint unsigned beat;
+  wait_records(300_000);
+  start = cycle;
+  while (!bus_quiet(1'b1) && cycle - start < 100_000) @(posedge clk);
+  if (phase > 0) begin
+    longint unsigned submitted_at = mem.cycle;
+    submit_scene(0);
+    index = desc_prod[0] - 16'd1;
+    beat  = model.rings[0].expected[int'(index)].snap_last_beat;
+    start = cycle;
+    forever begin
+      @(posedge clk);
+      if (phase == 1 && mem.reads_outstanding > 0 && bus_quiet(1'b0)) break;
+      if (phase == 2 && bus_quiet(1'b1) && mem.beat_cycle.exists(beat)) begin
+        if (mem.beat_cycle[beat] > submitted_at) break;
+      end
+      if (cycle - start > 100_000 || model.rings[0].accepted.exists(int'(index))) begin
+        fail($sformatf("%s: phase not reached", what));
+        break;
+      end
+    end
+  end else if (!bus_quiet(1'b1)) begin
+    fail($sformatf("%s: bus not quiet", what));
+  end
+  consumer_run = 0;
+  if (full_reset) begin
+    reset_block(3);
+  end else begin
+    $display("%s requested at %0t", what, $time);
+    reg_write(RegCtrl, 32'h3);
+    access_after_service();
+  end
+  recover_after_reset(full_reset);
+  submit_scene(1);
+  wait_records(100_000);
+endtask
+
 task automatic test_reset();
   int jobs = 24;
   int k;
@@ -528,6 +575,12 @@ task automatic test_reset();
   reg_check(RegBankStatus, 32'h2, 32'h3, "bank 0 stays VALID");
   recover_after_reset(0);
   wait_records(jobs * 6000);
+
+  // each reset with the block idle, fetching and computing
+  for (int phase = 0; phase < 3; phase++) begin
+    reset_in_phase(1'b1, phase);
+    reset_in_phase(1'b0, phase);
+  end
 
   // SLVERR on record k, OKAY on k + 1, then rst_ni before the retry of k
   k = desc_prod[0];
@@ -595,6 +648,7 @@ task automatic test_limits();
   int kb = Cfg.NumBasis;
   int k = Cfg.NumAngles;
   int slot_snap = Cfg.SlotSamples / Cfg.MaxVirt;
+  logic [15:0] single;
   bring_up(1, 4);
   consumer_run = 1;
 
@@ -625,6 +679,7 @@ task automatic test_limits();
   submit_shape(2, FaultCfgRange, 1, 1, 1, 1, 2, Cfg.MaxVirt + 1);
   submit_shape(2, FaultCfgRange, 4, 1, 1, 0, 4, 4);
   submit_shape(3, FaultNone, 4, 1, 1, 1, 4, 4, 1);
+  single = desc_prod[3] - 16'd1;
   submit_shape(3, FaultCfgRange, 4, 1, 1, 1, 4, 4, 0);
   submit_shape(3, FaultCfgRange, 4, 1, 1, 1, 4, 4, Cfg.BankCodewords + 1);
   submit_shape(3, FaultCfgRange, 4, 1, 1, 1, 4, 4, Cfg.BankCodewords, Cfg.NumBanks);
@@ -636,6 +691,20 @@ task automatic test_limits();
   check_rings_done();
   reg_check(RegFaultStatus, 32'(1 << FsCfgReject), 32'(1 << FsCfgReject),
             "configuration reject source");
+
+  // one codeword: a plateau of width 1 with both neighbours outside the range, so a peak at the edge
+  if (model.rings[3].accepted.exists(int'(single))) begin
+    bytes_t data = model.rings[3].accepted[int'(single)];
+    logic [31:0] peak = get_le(data, 32, 4);
+    if (data[25] != 8'd1 || peak != 0 || data[27] != 8'h01) begin
+      fail($sformatf(
+           "one-codeword job: %0d peaks, index and offset %08x, edge mask %02x",
+           data[25],
+           peak,
+           data[27]
+           ));
+    end
+  end
 endtask
 
 // alive sources
@@ -795,8 +864,10 @@ task automatic test_safe();
   own_before = own_alive_count;
   repeat (10_000) @(posedge clk);
   if (8'(own_alive_count - own_before) < 8'd9 || 8'(own_alive_count - own_before) > 8'd11)
-    fail($sformatf("own counter moved by %0d in 10,000 cycles of the safe state",
-                   8'(own_alive_count - own_before)));
+    fail($sformatf(
+         "own counter moved by %0d in 10,000 cycles of the safe state",
+         8'(own_alive_count - own_before)
+         ));
   reg_write(RegWatchdog, 32'h1_0000);
 
   // leave by the engine reset
@@ -1178,6 +1249,182 @@ task automatic test_bank();
   check_rings_done();
 endtask
 
+// register writes that meet running state
+task automatic refused_write(logic [11:0] addr, logic [31:0] data, int bit_index, string what);
+  wait_pair_idle();
+  reg_write(addr, data, 1'b1);
+  repeat (8) @(posedge clk);
+  reg_check(RegProgError, 32'(1 << bit_index), 32'h7F, {what, ": PROG_ERROR"});
+  reg_check(RegFaultStatus, 32'(1 << FsProgError), 32'h1F_FFFF, {what, ": FAULT_STATUS"});
+  if (fault_pair != FaultPairFault) fail($sformatf("%s: fault pair %b", what, fault_pair));
+  reg_write(RegProgError, 32'h7F);
+  reg_check(RegProgError, 32'h0, 32'h7F, {what, ": PROG_ERROR after clearing"});
+  wait_pair_idle();
+endtask
+
+// value checks complete with pslverr but are no programming error
+task automatic value_refused(logic [11:0] addr, logic [31:0] data, string what);
+  reg_write(addr, data, 1'b1);
+  repeat (8) @(posedge clk);
+  reg_check(RegProgError, 32'h0, 32'h7F, {what, ": PROG_ERROR"});
+  reg_check(RegFaultStatus, 32'h0, 32'(1 << FsProgError), {what, ": programming error source"});
+endtask
+
+task automatic test_progerr();
+  logic [31:0] data;
+  logic [15:0] cons;
+  bit error;
+  int unsigned polls;
+  bring_up(2, 4);
+  consumer_run = 1;
+  reg_check(RegProgError, 32'h0, '1, "PROG_ERROR after setup");
+  mem.latency_min = 300;
+  mem.latency_max = 400;
+
+  // ring-position writes to an enabled ring with jobs in flight
+  for (int j = 0; j < 4; j++) submit_scene(0);
+  wait_admitted(0, desc_prod[0] - 16'd4);
+  reg_read(ring_reg(0, OffDescCons), data);
+  cons = data[15:0];
+  refused_write(ring_reg(0, OffDescCons), 32'(cons + 16'd5), 0, "DESC_CONS of an enabled ring");
+  reg_read(ring_reg(0, OffDescCons), data);
+  if (16'(data[15:0] - cons) > 16'(desc_prod[0] - cons))
+    fail($sformatf(
+         "DESC_CONS reads %0d after a refused write, admitted %0d to %0d",
+         data[15:0],
+         cons,
+         desc_prod[0]
+         ));
+  refused_write(ring_reg(0, OffRingSize), 32'h5, 0, "RING_SIZE of an enabled ring");
+  reg_check(ring_reg(0, OffRingSize), 32'h4, 32'hF, "RING_SIZE after a refused write");
+  refused_write(ring_reg(0, OffRecCounter), 32'h1234, 0, "REC_COUNTER of an enabled ring");
+  wait_records(200_000);
+  reg_poll(ring_reg(0, OffCplProd), 32'hFFFF, 32'(desc_prod[0]), 200_000,
+           "CPL_PROD after refused writes");
+
+  // disabled with an admitted job in flight, then the first write after the ring goes idle
+  for (int j = 0; j < 4; j++) submit_scene(0);
+  wait_admitted(0, desc_prod[0] - 16'd4);
+  reg_write(ring_reg(0, OffRingCtrl), 32'h0);
+  reg_read(ring_reg(0, OffDescCons), data);
+  cons = data[15:0];
+  reg_check(ring_reg(0, OffRingStatus), 32'h0, 32'h5, "ring 0 disabled and busy");
+  refused_write(ring_reg(0, OffDescCons), 32'(cons - 16'd1), 0, "DESC_CONS of a busy ring");
+  refused_write(ring_reg(1, OffRecCounter), 32'h0, 1, "REC_COUNTER of an enabled idle ring");
+  host.poll_then_access(ring_reg(0, OffRingStatus), 32'h4, 32'h4, 200_000, 1'b1, ring_reg(
+                        0, OffDescCons), 32'(cons - 16'd1), data, error, polls);
+  if (error) fail("DESC_CONS written in the first cycle after IDLE got pslverr");
+  reg_check(RegProgError, 32'h0, 32'h7F, "PROG_ERROR after the write to an idle ring");
+  reg_check(ring_reg(0, OffDescCons), 32'(cons - 16'd1), 32'hFFFF, "DESC_CONS taken when idle");
+  reg_check(ring_reg(0, OffCplProd), 32'(cons - 16'd1), 32'hFFFF, "CPL_PROD follows DESC_CONS");
+
+  // the job before cons runs again and rewrites its record bit for bit
+  model.rings[0].rewrites_allowed = 1;
+  reg_write(ring_reg(0, OffRecCounter), 32'(cons - 16'd1));
+  host_cons[0] = cons - 16'd1;
+  reg_write(ring_reg(0, OffCplHostCons), 32'(host_cons[0]));
+  reg_write(stream_reg(StreamDesc0, OffStreamCtrl), 32'h8000_0101);
+  reg_write(stream_reg(StreamSnap0, OffStreamCtrl), 32'h8000_0101);
+  reg_write(ring_reg(0, OffRingCtrl), 32'h1);
+  wait_records(200_000);
+  reg_poll(ring_reg(0, OffCplProd), 32'hFFFF, 32'(desc_prod[0]), 200_000, "CPL_PROD after rewind");
+
+  // a second load start while one runs
+  start_codebook(1, CorruptNone, 1'b1);
+  refused_write(RegCbCmd, 32'h8000_0001, 4, "CB_CMD START while a load runs");
+  finish_codebook(1, 1'b1);
+
+  // calibration set of an admitted job
+  submit_scene(2);
+  wait_admitted(2, desc_prod[2] - 16'd1);
+  refused_write(RegCalBase, 32'h0000_3000, 6, "calibration of a set in use");
+  reg_check(RegCalBase, 32'h0000_4000, '1, "calibration after a refused write");
+  reg_write(RegCalBase + RegCalSetStride, 32'h0000_3000);
+  reg_check(RegCalBase + RegCalSetStride, 32'h0000_3000, '1, "calibration of an unused set");
+  reg_write(RegCalBase + RegCalSetStride, 32'h0000_4000);
+  wait_records(200_000);
+
+  // value checks
+  value_refused(RegCredit, 32'h0, "CREDIT of 0");
+  value_refused(RegOwnAlive, 32'h0, "OWN_ALIVE of 0");
+  value_refused(RegStInterval, 32'h0, "ST_INTERVAL of 0");
+  reg_write(ring_reg(3, OffRingCtrl), 32'h0);
+  reg_poll(ring_reg(3, OffRingStatus), 32'h4, 32'h4, 200_000, "ring 3 idle");
+  value_refused(ring_reg(3, OffRingSize), 32'h0, "RING_SIZE of 0");
+  reg_write(ring_reg(3, OffRingCtrl), 32'h1);
+
+  // an engine reset requested again while it drains completes once
+  for (int j = 0; j < 8; j++) submit_scene(j % 4);
+  wait_busy_bus();
+  consumer_run = 0;
+  reg_write(RegCtrl, 32'h3);
+  reg_check(RegStatus, 32'h4, 32'h4, "STATUS.RESET_BUSY before the second request");
+  reg_write(RegCtrl, 32'h2);
+  reg_poll(RegStatus, 32'h5, 32'h1, 200_000, "engine reset");
+  reg_check(RegCtrl, 32'h0, 32'h3, "CTRL after a second engine reset request");
+  reg_check(RegProgError, 32'h0, 32'h7F, "PROG_ERROR after the engine reset");
+  recover_after_reset(0);
+  wait_records(300_000);
+
+  // self-test setup while a self-test is pending
+  reg_write(RegCtrl, 32'h0);
+  reg_write(RegStCtrl, 32'h2);
+  reg_check(RegStStatus, 32'h1, 32'h3, "self-test pending");
+  refused_write(RegStAddrLo, 32'h0000_1000, 5, "self-test setup while pending");
+  reg_check(RegStAddrLo, 32'h0, '1, "ST_ADDR_LO after a refused write");
+  reg_write(RegStCtrl, 32'h4);
+  reg_check(RegStStatus, 32'h0, 32'h3, "self-test cancelled");
+  reg_write(RegStAddrLo, 32'h0000_1000);
+  reg_check(RegStAddrLo, 32'h0000_1000, '1, "ST_ADDR_LO once idle");
+  reg_write(RegCtrl, 32'h1);
+
+  for (int r = 0; r < 4; r++) submit_scene(r);
+  wait_records(200_000);
+  check_rings_done();
+endtask
+
+// stray R and B beats under traffic
+task automatic stray_phase(string what, int unsigned r_beats, int unsigned window_beats,
+                           int unsigned b_beats);
+  longint unsigned start = cycle;
+  int unsigned marks;
+  wait_pair_idle();
+  marks = mem.mark_count;
+  mem.stray_r = r_beats;
+  mem.stray_window = window_beats;
+  mem.stray_b = b_beats;
+  fork
+    expect_pair(marks, what);
+    for (int j = 0; j < 8; j++) submit_scene(j % 4);
+  join
+  while (mem.stray_r + mem.stray_b + mem.stray_window > 0 && cycle - start < 400_000) begin
+    @(posedge clk);
+  end
+  if (mem.stray_r + mem.stray_b + mem.stray_window > 0) fail($sformatf("%s: not all sent", what));
+  wait_records(400_000);
+  reg_check(RegFaultStatus, 32'(1 << FsAxiStray), '1, {what, ": FAULT_STATUS"});
+  reg_check(RegFaultFirst, 32'h8000_0000 | 32'(FsAxiStray), 32'h8000_001F, {what, ": FAULT_FIRST"});
+endtask
+
+task automatic test_stray();
+  bring_up(1, 4);
+  consumer_run = 1;
+  mem.aw_ready_percent = 50;
+  mem.w_ready_percent = 50;
+  mem.b_delay_max = 60;
+  mem.stray_id = -1;
+  for (int r = 0; r < 4; r++) submit_scene(r);
+  wait_records(200_000);
+
+  stray_phase("stray R beat on an idle id", 1, 0, 0);
+  stray_phase("stray B beat on an idle id", 0, 0, 1);
+  stray_phase("stray R and B beats on idle ids", 6, 0, 6);
+  stray_phase("stray R beat before ARREADY", 0, 1, 0);
+  stray_phase("stray beats of every kind", 6, 6, 6);
+  $display("%0d stray beats sent", mem.strays_sent);
+  check_rings_done();
+endtask
+
 // measurements
 task automatic test_throughput();
   int jobs = 200;
@@ -1199,7 +1446,7 @@ task automatic test_throughput();
     int count = record_cycles.size() - 4;
     real mean_index = 0.0, mean_cycle = 0.0, covariance = 0.0, variance = 0.0;
     first = record_cycles[4];
-    last = record_cycles[record_cycles.size()-1];
+    last  = record_cycles[record_cycles.size()-1];
     for (int i = 4; i < record_cycles.size(); i++) begin
       mean_index += real'(i) / real'(count);
       mean_cycle += real'(record_cycles[i] - first) / real'(count);
@@ -1250,7 +1497,9 @@ string test_names[$] = '{
     "bank",
     "reload",
     "selftest",
-    "throughput_st"
+    "throughput_st",
+    "stray",
+    "progerr"
 };
 
 `define HD_TB_TEST(name) \
@@ -1278,3 +1527,5 @@ string test_names[$] = '{
 `HD_TB_TEST(accuracy)
 `HD_TB_TEST(classes)
 `HD_TB_TEST(bank)
+`HD_TB_TEST(stray)
+`HD_TB_TEST(progerr)
