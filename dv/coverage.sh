@@ -17,12 +17,16 @@ fail() {
 # data older than any source of the model is run again
 newest=$(ls -t $(grep -hv '^[+-]' rtl/hd_doa.f dv/tb/hd_tb.f) rtl/top/hd_doa_small.sv \
   rtl/hd_doa.f dv/tb/hd_tb.f dv/tb/* dv/run.sh dv/tests.txt | head -1)
+[ -n "$newest" ] || {
+  echo "coverage: no sources found"
+  exit 1
+}
 fresh() {
   [ -f "$1" ] && [ "$1" -nt "$newest" ]
 }
 
 echo "line and branch coverage of rtl/ from the top-level tests of dv/tests.txt at seed 1, each"
-echo "build on its own, without the unit tests and the measurement tests (throughput, accuracy)"
+echo "build on its own, without the unit tests and the measurement tests"
 
 rm -f build/cov/waivers_used.tmp
 [ -f "$waivers" ] || fail "no waiver list $waivers"
