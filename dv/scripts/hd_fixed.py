@@ -9,7 +9,7 @@ import hd_model
 DESIGN = {
     "cond": True,
     "basis": {"msb": 15, "round": True},
-    "qr": {"iters": 22, "frac": 10, "guard": 2, "round_steps": False, "word": 20,
+    "qr": {"iters": 20, "frac": 10, "guard": 2, "round_steps": False, "word": 20,
            "phase_frac": 4, "gain_frac": 24, "gain_slice": 8, "keep": 6},
     "match": {"frac_bits": 2, "extra": 0},
     "peak": {"quot_bits": 16, "round": True},
