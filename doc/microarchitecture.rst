@@ -197,7 +197,7 @@ The estimator rounds at the points below. Every other operation is exact.
        rounds to nearest.
    * - hd_qr
      - Each CORDIC pipeline carries 32 bits (20, 2 guard and 10 fraction
-       bits) through 22 micro-rotations whose shifts truncate. The gain
+       bits) through 20 micro-rotations whose shifts truncate. The gain
        correction multiplies by 10188014 x 2^-24 in three 8-bit slices, each
        product truncated 6 bits below the output LSB, and rounds to nearest.
        The phase rotation hands its result to the Givens rotations with 4
@@ -241,8 +241,8 @@ The accuracy runs at seed 1 (``bash dv/run.sh accuracy small`` and
 =====  ==========================  ===========================
 Build  Peak indices match          Offsets within 0.05 step
 =====  ==========================  ===========================
-Small  1,000 of 1,052 (95.1%)      2,885 of 3,064 (94.2%)
-Large  738 of 803 (91.9%)          2,930 of 3,081 (95.1%)
+Small  995 of 1,052 (94.6%)        2,869 of 3,058 (93.8%)
+Large  729 of 803 (90.8%)          2,930 of 3,068 (95.5%)
 =====  ==========================  ===========================
 
 Every miss of these runs is assigned to one class by::
@@ -257,27 +257,27 @@ applies, in the order of the table.
 =========================================================  =====  =====
 Class                                                      Small  Large
 =========================================================  =====  =====
-(a) Column kept on one side and dropped on the other       4      38
-(f) Same columns kept, a dropped one ahead of a kept one   3      4
+(a) Column kept on one side and dropped on the other       6      38
+(f) Same columns kept, a dropped one ahead of a kept one   2      4
 (c) Top-K or threshold decision flips                      0      0
-(b) Peak moves by up to two codewords                      44     22
-(e) Other                                                  1      1
-Index misses                                               52     65
-(d) Offset beyond 0.05 step at a matching index            179    151
+(b) Peak moves by up to two codewords                      49     31
+(e) Other                                                  0      1
+Index misses                                               57     74
+(d) Offset beyond 0.05 step at a matching index            189    138
 =========================================================  =====  =====
 
 In class (b) the model's score difference between its peak codeword and the
 one the design reports is below the sum of the design's score errors at the
-two. Of the class (a) misses, 3 (small) and 33 (large) occur in floating
+two. Of the class (a) misses, 4 (small) and 33 (large) occur in floating
 point with the array's rule as well, so they come from the floor rule and not
-from quantization, like class (f). In both class (e) scenes (small 1362, large
-1929) a weak peak whose shape depends on a column with r_kk near the floor (90
-and 71) disappears. The design's scores there differ from the model's by 1.5%
-and 2.8% and form no local maximum, and another codeword takes the place. The
-classifier also reruns every miss with one stage quantized alone. With only
-the basis rounded, 25 of the 44 small and 11 of the 22 large class (b) misses
-recur, and with only the QR quantized 21 and 3. hd_match and hd_peak alone
-cause none.
+from quantization, like class (f). In the class (e) scene (large 1929) a weak
+fourth peak at codeword 26, whose shape depends on a column with r_kk of 71,
+disappears. The design's scores there are 3.1% below the model's and form no
+local maximum, and another codeword takes the place. The classifier also
+reruns every miss with one stage quantized alone. With only the basis
+rounded, 24 of the 49 small and 10 of the 31 large class (b) misses recur,
+and with only the QR quantized 13 and 11. hd_match and hd_peak alone cause
+none.
 
 A floating-point QR of the model's basis gives an r_kk between 0x20 and 0x80
 in 113 of the first 400 small scenes and 203 of the first 400 large ones. The
@@ -287,10 +287,10 @@ column with r_kk near 0x40 carries six or seven significant bits through the
 20-bit words, so its direction is known to about 1%. The scores near a peak
 then move by more than 0.1% against one neighbour in twenty (the p95 error
 below), while one model peak in nine has its two highest codewords within
-0.1% of each other. The qualifying scenes that keep a column with r_kk below 0x100 (562 of
-1,052 small, 614 of 803 large) hold 45 of the 52 small and 52 of the 65 large
+0.1% of each other. The qualifying scenes that keep a column with r_kk below 0x100 (561 of
+1,052 small, 613 of 803 large) hold 49 of the 57 small and 62 of the 74 large
 index misses. In the large build the floor rule of the model accounts for 37
-of the 65 index misses.
+of the 74 index misses.
 
 Stage error budget
 ~~~~~~~~~~~~~~~~~~
@@ -317,10 +317,10 @@ None                          0 / 0        0 / 0        6 / 39   1 / 21     0 / 
 hd_cond normalization         0 / 0        0 / 0        6 / 39   1 / 21     0 / 0    0 / 0
 Basis, rounded (as built)     9.1 / 12.6   872 / 927    40 / 62  138 / 120  36 / 37  145 / 145
 Basis, truncated              15.7 / 19.1  1590 / 1290  67 / 82  188 / 130  65 / 56  194 / 147
-QR as built                   16.4 / 30.5  915 / 1190   52 / 65  144 / 123  48 / 33  149 / 148
+QR as built                   17 / 33.3    863 / 1260   35 / 68  141 / 134  31 / 42  146 / 157
 QR before (18 steps, 6 bits)  21.3 / 42    1170 / 1490  49 / 83  174 / 125  46 / 66  177 / 140
 QR, 28 steps                  16.8 / 30.7  896 / 1140   44 / 65  147 / 126  40 / 36  154 / 145
-QR, 24-bit words              1.1 / 1.9    61.8 / 73.9  11 / 41  1 / 24     5 / 4    0 / 4
+QR, 24-bit words              1.8 / 2.6    132 / 108    11 / 44  10 / 26    5 / 8    9 / 21
 QR, 24-bit words, 28 steps    0.98 / 1.8   53.2 / 69.2  7 / 39   1 / 21     1 / 1    0 / 2
 Score as built                2e-4 / 1e-4  6e-4 / 3e-4  6 / 39   1 / 21     0 / 0    0 / 0
 Score, 8 more bits            7e-7 / 4e-7  2e-6 / 1e-6  6 / 39   1 / 21     0 / 0    0 / 0
@@ -330,7 +330,7 @@ Quotient, 15 bits, truncated  0 / 0        0 / 0        6 / 39   1 / 21     0 / 
 
 The row "QR before" is the array before its change to one rounding per
 processor (18 micro-rotations, 6 fraction bits, each pipeline output rounded
-to the word). The rows with 24-bit words take the basis unrounded with its
+to the word). "QR as built" runs 20 micro-rotations. The rows with 24-bit words take the basis unrounded with its
 largest part at bit 19. The other QR rows keep the 20-bit words.
 
 Whole datapath
@@ -347,16 +347,16 @@ masked). The same command gives these figures.
 Datapath                      Floor  Index    Offset     Masked   Masked
                                      misses   misses     index    offset
 ============================  =====  =======  =========  =======  =========
-As built                      0x40   52 / 65  179 / 151  49 / 42  184 / 168
+As built                      0x40   57 / 74  189 / 138  54 / 54  194 / 157
 QR 28 steps                   0x40   49 / 65  182 / 164  46 / 46  186 / 183
-Words 2 bits wider            0x40   15 / 50  43 / 59    11 / 15  46 / 67
-Words 4 bits wider            0x40   12 / 44  3 / 25     6 / 5    2 / 8
+Words 2 bits wider            0x40   20 / 54  51 / 67    15 / 24  54 / 73
+Words 4 bits wider            0x40   13 / 45  10 / 32    7 / 8    10 / 24
 Words 2 bits wider, 28 steps  0x40   16 / 49  45 / 66    12 / 19  48 / 70
 Words 4 bits wider, 28 steps  0x40   8 / 43   2 / 21     2 / 5    1 / 7
-As built                      0x400  25 / 68  7 / 20     2 / 1    3 / 4
+As built                      0x400  25 / 70  6 / 18     2 / 2    2 / 3
 QR 28 steps                   0x400  25 / 68  7 / 19     2 / 2    3 / 3
-Words 2 bits wider            0x400  24 / 69  3 / 15     0 / 1    0 / 0
-Words 4 bits wider            0x400  24 / 68  4 / 16     0 / 0    0 / 0
+Words 2 bits wider            0x400  24 / 68  4 / 16     1 / 0    0 / 2
+Words 4 bits wider            0x400  25 / 68  4 / 16     1 / 0    1 / 0
 Words 2 bits wider, 28 steps  0x400  24 / 68  3 / 17     0 / 0    0 / 0
 Words 4 bits wider, 28 steps  0x400  24 / 68  3 / 16     0 / 0    0 / 0
 ============================  =====  =======  =========  =======  =========
@@ -372,18 +372,18 @@ alone. The same command gives these figures.
 Floor   Qualifying   Float     Design    Design     Masked   Masked
         scenes       index     index     offset     index    offset
 ======  ===========  ========  ========  =========  =======  =========
-0x1000  1605 / 1954  47 / 100  47 / 100  27 / 87    0 / 0    0 / 0
-0x400   1419 / 1741  24 / 68   25 / 68   7 / 20     2 / 1    3 / 4
-0x100   1253 / 1345  31 / 83   37 / 93   33 / 85    7 / 17   31 / 97
-0x40    1052 / 803   6 / 39    52 / 65   179 / 151  49 / 42  184 / 168
-0x20    1028 / 704   1 / 3     53 / 36   193 / 123  52 / 35  193 / 120
-0x10    1025 / 698   0 / 0     52 / 33   191 / 118  52 / 33  191 / 118
-0x8     1025 / 698   0 / 0     52 / 33   191 / 118  52 / 33  191 / 118
-0x4     1025 / 698   0 / 0     52 / 33   191 / 118  52 / 33  191 / 118
+0x1000  1605 / 1954  47 / 100  47 / 102  27 / 87    0 / 2    0 / 0
+0x400   1419 / 1741  24 / 68   25 / 70   6 / 18     2 / 2    2 / 3
+0x100   1253 / 1345  31 / 83   37 / 96   39 / 89    6 / 21   36 / 101
+0x40    1052 / 803   6 / 39    57 / 74   189 / 138  54 / 54  194 / 157
+0x20    1028 / 704   1 / 3     57 / 44   208 / 113  56 / 42  208 / 113
+0x10    1025 / 698   0 / 0     55 / 40   208 / 113  55 / 40  208 / 113
+0x8     1025 / 698   0 / 0     55 / 40   208 / 113  55 / 40  208 / 113
+0x4     1025 / 698   0 / 0     55 / 40   208 / 113  55 / 40  208 / 113
 ======  ===========  ========  ========  =========  =======  =========
 
 A lower floor removes the floor-rule misses but keeps more columns of low
-precision, so the design still misses 5.1% of the small and 4.7% of the large
+precision, so the design still misses 5.4% of the small and 5.7% of the large
 scenes. A higher floor drops those columns on both sides.
 
 Widths to change
@@ -391,24 +391,26 @@ Widths to change
 
 The score of hd_match and the quotient of hd_peak cost no miss, and hd_cond is
 exact on these scenes. Accuracy is set by the basis word and the QR words.
-More micro-rotations gain little while the words stay at 20 bits, because
-every residual passed between processors is rounded at the same LSB as the
-basis, and a column just above the floor keeps only a few significant bits.
+More micro-rotations gain little while the words stay at 20 bits (28 of them
+turn 57 and 74 index misses into 49 and 65), because every residual passed
+between processors is rounded at the same LSB as the basis, and a column just
+above the floor keeps only a few significant bits. Once the words are wider,
+the angle resolution of 20 micro-rotations becomes the limit.
 
 The model must first apply the floor as the interface specification states,
 which removes 6 small and 39 large misses at 0x40. Against a model that does,
 the following changes are expected to reach the index target:
 
 * At RANK_FLOOR 0x40, the basis word and the QR words are widened by four bits
-  (the basis's largest part at bit 19 of a 24-bit word) with the CORDIC as
-  built. This leaves 6 of 1,058 small (0.6%) and 5 of 813 large (0.6%) index
-  misses, and 2 and 8 offset misses. With 28 micro-rotations it leaves 2
-  (0.2%) and 5 (0.6%), and 1 and 7 offsets. The offset target is not met at
-  this floor.
-* RANK_FLOOR is raised to 0x400 and the words are widened by four bits. This
-  leaves no index and no offset miss in either build. With two bits it leaves
-  one large index miss. The design as built misses 2 small (0.1%) and 1 large
-  (0.1%) index and 3 and 4 offsets at this floor.
+  (the basis's largest part at bit 19 of a 24-bit word) and the CORDIC runs
+  28 micro-rotations, which fit in the frame. This leaves 2 of 1,058 small
+  (0.2%) and 5 of 813 large (0.6%) index misses, and 1 and 7 offset misses.
+  With 20 micro-rotations it leaves 7 (0.7%) and 8 (1.0%), and 10 and 24
+  offsets. The offset target is not met at this floor.
+* RANK_FLOOR is raised to 0x400, and the words are widened by two bits with
+  28 micro-rotations. This leaves no index and no offset miss in either
+  build. The design as built misses 2 small (0.1%) and 2 large (0.1%) index
+  and 2 and 3 offsets at this floor.
 
 A higher floor changes the estimator, because it drops basis columns that a
 wider datapath could keep. Its effect on the angle error against the true
