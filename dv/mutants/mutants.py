@@ -17,6 +17,9 @@ FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 
 UNITS = ["jobs", "axi", "e2e", "cond", "cov", "qr", "cb", "match", "peak", "safety", "alive"]
 
+# shared cells that belong to one unit's draw
+FILE_UNITS = {"rtl/common/hd_secded_enc.sv": "cb", "rtl/common/hd_secded_dec.sv": "cb"}
+
 # fixed operator list, tried in this order on a drawn line
 OPERATORS = [
     (" == ", " != "),
@@ -67,10 +70,13 @@ def draw(args):
             rows = list(csv.DictReader(handle, delimiter="\t"))
     taken = {(row["file"], row["line"]) for row in rows}
     pools = {"control": [], "other": []}
-    for unit in UNITS:
-        folder = os.path.join(ROOT, "rtl", unit)
-        for name in sorted(os.listdir(folder)):
-            path = os.path.join("rtl", unit, name)
+    if args.files:
+        sources = [(FILE_UNITS.get(path, path.split("/")[1]), path) for path in args.files]
+    else:
+        sources = [(unit, os.path.join("rtl", unit, name)) for unit in UNITS
+                   for name in sorted(os.listdir(os.path.join(ROOT, "rtl", unit)))]
+    for unit, path in sources:
+        if True:
             for number, text, old, new in candidate_lines(os.path.join(ROOT, path)):
                 if (path, str(number)) in taken:
                     continue
@@ -111,13 +117,11 @@ def test_command(test, build):
 
 
 def find_line(row, lines):
-    """Index of the row's line: the drawn line number, or the one line that still holds its old
-    text after edits above it moved it. None when the text is gone or no longer unique."""
+    """Index of the row's line: the drawn line number, or, after edits moved it, the line nearest
+    to it that still holds the old text. None when the text is gone."""
     index = int(row["line"]) - 1
-    if index < len(lines) and lines[index].strip() == row["old"]:
-        return index
     matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-    return matches[0] if len(matches) == 1 else None
+    return min(matches, key=lambda number: abs(number - index)) if matches else None
 
 
 def apply_row(row, tree):
@@ -210,6 +214,7 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--add", action="store_true")
     draw_parser.add_argument("--kinds", nargs="+", default=["control", "other"])
+    draw_parser.add_argument("--files", nargs="+", help="draw from these files only")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default="small")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
