@@ -217,7 +217,7 @@ Offset   Name             Access  Reset         Fields
 0x014    STATUS           RO      9             [0] IN_SERVICE, [1] SAFE, [2] RESET_BUSY, [3] IDLE
 0x018    CREDIT           RW      4             [3:0] admission credit (0 refused), [31:16] fetch delay in cycles
 0x01C    RANK_FRAC        RW      100           [15:0] rank fraction (unsigned 0.16)
-0x020    RANK_FLOOR       RW      40            [19:0] absolute floor on r_kk
+0x020    RANK_FLOOR       RW      20            [19:0] absolute floor on r_kk
 0x024    WATCHDOG         RW      10000         [23:0] stage watchdog bound in cycles
 0x028    RETRY            RW      3             [3:0] record write retries
 0x02C    SKIP_LIMIT       RW      10            [7:0] skip count limit
@@ -663,7 +663,12 @@ in [2^15, 2^16), which does not change Q.
 Orthonormalization. Q and R come from the complex Givens QR of B, with every
 r_kk real and non-negative. A rotation whose input is exactly zero is the
 identity. Column k is kept when r_kk is at least RANK_FLOOR
-(in units of the scaled B), and its row of Q^H is zero otherwise. The rank is
+(in units of the scaled B), and its row of Q^H is zero otherwise. The floor
+exists for an exactly rank-deficient B (a zero channel, identical channels, an
+all-zero block), where the array leaves only rounding residue in r_kk. The
+largest residue seen on an exactly dependent column in the QR unit test's rank
+cases of both builds is 10, and the reset value 0x20 is twice that, rounded up
+to a power of two. The rank is
 the number of columns with r_kk at least RANK_FLOOR and at least RANK_FRAC
 times the largest r_jj. The record's low-rank flag is set when the rank is
 below Kb, and a job of rank zero reports no peaks.

@@ -100,9 +100,10 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--log", required=True)
     parser.add_argument("--scenes", required=True)
-    parser.add_argument("--floor", type=lambda v: int(v, 0), default=0x40)
-    parser.add_argument("--masked", action="store_true",
-                        help="the model zeroes the row of a column below the floor")
+    parser.add_argument("--floor", type=lambda v: int(v, 0), default=0x20)
+    parser.add_argument("--drop", action="store_true",
+                        help="the model leaves a column below the floor out of the QR, as it did "
+                             "before it followed the specification")
     args = parser.parse_args()
 
     scene_misses, offset_misses, summary = read_log(args.log)
@@ -111,7 +112,7 @@ def main():
     chosen = [scenes[n] for n in numbers]
     design = dict(zip(numbers, hd_fixed.run(chosen, codebook, hd_fixed.DESIGN, args.floor)))
     model = dict(zip(numbers, hd_fixed.run(chosen, codebook, FLOAT, args.floor,
-                                           drop=not args.masked)))
+                                           drop=args.drop)))
     alone = {}
     for stage in STAGES:
         precision = dict(FLOAT, **{stage: hd_fixed.DESIGN.get(stage)})

@@ -321,7 +321,7 @@ def find_peaks(score, job, option):
     return peaks
 
 
-def run(scenes, codebook, precision, rank_floor=0x40, drop=False):
+def run(scenes, codebook, precision, rank_floor=0x20, drop=False):
     """Emulate every scene at the given precision.
 
     With drop set and every stage in floating point, a column below the floor is left out of

@@ -38,18 +38,14 @@ def basis(cov, num_basis, fb_en):
 
 
 def orthonormalize(b, rank_frac, rank_floor):
-    """QR column by column, dropping a column whose r_kk is below the floor."""
-    kept = []
-    rdiag = []
-    q = np.zeros((b.shape[0], 0), dtype=complex)
-    for k in range(b.shape[1]):
-        trial = kept + [k]
-        q_trial, r_trial = scipy.linalg.qr(b[:, trial], mode="economic")
-        r_kk = abs(r_trial[-1, -1])
-        rdiag.append(r_kk)
-        if r_kk >= rank_floor and r_kk > 0:
-            kept = trial
-            q = q_trial
+    """QR of every column, keeping the rows of Q^H whose r_kk reaches the floor.
+
+    A column below the floor is still rotated, so later columns are orthogonalized against it,
+    and only its row of Q^H is zeroed, as the interface specification orders."""
+    q_full, r_full = scipy.linalg.qr(b, mode="economic")
+    rdiag = [abs(r_full[k, k]) for k in range(b.shape[1])]
+    kept = [k for k, r in enumerate(rdiag) if r >= rank_floor and r > 0]
+    q = q_full[:, kept]
     top = max(rdiag) if rdiag else 0.0
     limit = rank_frac / 65536.0 * top
     rank = sum(1 for r in rdiag if r >= rank_floor and r >= limit and r > 0)
@@ -107,7 +103,7 @@ def find_peaks(score, num_angles, thr_frac):
     return peaks, qualifies
 
 
-def estimate(samples, codebook, job, rank_frac=0x100, rank_floor=0x40):
+def estimate(samples, codebook, job, rank_frac=0x100, rank_floor=0x20):
     exponent = block_exponent(samples)
     cov = covariance(samples, job["num_ch"], job["num_sub"])
     b = basis(cov, job["num_basis"], job["fb_en"])

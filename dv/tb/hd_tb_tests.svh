@@ -11,7 +11,7 @@ task automatic check_reset_values();
   reg_check(RegStatus, 32'h9, 32'hF, "STATUS");
   reg_check(RegCredit, 32'h4, 32'hFFFF_000F, "CREDIT");
   reg_check(RegRankFrac, 32'h100, 32'hFFFF, "RANK_FRAC");
-  reg_check(RegRankFloor, 32'h40, 32'hF_FFFF, "RANK_FLOOR");
+  reg_check(RegRankFloor, 32'h20, 32'hF_FFFF, "RANK_FLOOR");
   reg_check(RegWatchdog, 32'h1_0000, 32'hFF_FFFF, "WATCHDOG");
   reg_check(RegRetry, 32'h3, 32'hF, "RETRY");
   reg_check(RegSkipLimit, 32'h10, 32'hFF, "SKIP_LIMIT");

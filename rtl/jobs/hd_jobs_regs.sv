@@ -489,7 +489,7 @@ module hd_jobs_regs
       credit_limit_q <= 4'(CreditResetValue);
       fetch_delay_q <= '0;
       rank_frac_q <= 16'h0100;
-      rank_floor_q <= 20'h00040;
+      rank_floor_q <= 20'h00020;
       watchdog_q <= 24'h010000;
       retry_q <= 4'd3;
       skip_limit_q <= 8'd16;

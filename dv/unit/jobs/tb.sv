@@ -772,7 +772,7 @@ module tb;
     rd_check(RegStatus, 32'h9);
     rd_check(RegCredit, 32'h4);
     rd_check(RegRankFrac, 32'h100);
-    rd_check(RegRankFloor, 32'h40);
+    rd_check(RegRankFloor, 32'h20);
     rd_check(RegWatchdog, 32'h10000);
     rd_check(RegRetry, 32'h3);
     rd_check(RegSkipLimit, 32'h10);
