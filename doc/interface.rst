@@ -160,8 +160,9 @@ Byte     Size    Field           Meaning
 A peak entry holds the codeword index (2 bytes), the offset (2 bytes, signed,
 in units of 2^-15 grid step, so 0.5 is 16384) and the score (4 bytes). Peaks
 are ordered by score, highest first, and entries from ``peak_count`` on are
-zero. A record with a fault code has rank, peak count, exponent, edge mask and
-all peaks zero.
+zero. A record with a fault code has the low-rank bit clear, and rank, peak count,
+exponent, edge mask and all peaks zero, also when the fault was found after
+the QR (an uncorrectable codebook word).
 
 Fault codes
 -----------

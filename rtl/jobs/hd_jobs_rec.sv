@@ -147,9 +147,9 @@ module hd_jobs_rec
     payload_d.tag = res_q.tag;
     payload_d.ring_index = res_q.ring_idx;
     payload_d.fault = res_q.fault;
-    payload_d.status[RecStatusLowRank] = res_q.low_rank;
     payload_d.status[RecStatusFault] = res_q.fault != FaultNone;
     if (res_q.fault == FaultNone) begin
+      payload_d.status[RecStatusLowRank] = res_q.low_rank;
       payload_d.rank = 8'(res_q.rank);
       payload_d.peak_count = 8'(res_q.count);
       payload_d.exponent = res_q.exponent;
