@@ -6,7 +6,8 @@ set output_delay_max [expr {0.2 * $clock_period}]
 set output_delay_min 0
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
-set_clock_uncertainty 40 [get_clocks clk]
+# 40 ps of jitter and 150 ps held back for wires and clock skew until the layout
+set_clock_uncertainty 190 [get_clocks clk]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
 
