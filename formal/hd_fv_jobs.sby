@@ -1,11 +1,27 @@
 [tasks]
 order
+wrap0
+wrap1
+wrap2
+wrap3
+wrap_reach
 bound
 cover
 
 [options]
 order: mode bmc
 order: depth 20
+wrap0: mode bmc
+wrap0: depth 30
+wrap1: mode bmc
+wrap1: depth 30
+wrap2: mode bmc
+wrap2: depth 30
+wrap3: mode bmc
+wrap3: depth 30
+wrap_reach: mode bmc
+wrap_reach: depth 27
+wrap_reach: expect fail
 bound: mode bmc
 bound: depth 20
 cover: mode cover
@@ -13,11 +29,21 @@ cover: depth 24
 
 [engines]
 order: abc bmc3
+wrap0: abc bmc3
+wrap1: abc bmc3
+wrap2: abc bmc3
+wrap3: abc bmc3
+wrap_reach: abc bmc3
 bound: abc bmc3
 cover: smtbmc yices
 
 [script]
 order: read_slang -D FORMAL -f files.f --top hd_fv_jobs
+wrap0: read_slang -D FORMAL -f files.f --top hd_fv_jobs -G SmallRings=1 -G Rings=1 -G Fair=1 -G Patience=1
+wrap1: read_slang -D FORMAL -f files.f --top hd_fv_jobs -G SmallRings=1 -G Rings=2 -G Fair=1 -G Patience=1
+wrap2: read_slang -D FORMAL -f files.f --top hd_fv_jobs -G SmallRings=1 -G Rings=4 -G Fair=1 -G Patience=1
+wrap3: read_slang -D FORMAL -f files.f --top hd_fv_jobs -G SmallRings=1 -G Rings=8 -G Fair=1 -G Patience=1
+wrap_reach: read_slang -D FORMAL -f files.f --top hd_fv_jobs -G SmallRings=1 -G Rings=1 -G WrapWitness=1 -G Fair=1 -G Patience=1
 bound: read_slang -D FORMAL -f files.f --top hd_fv_jobs -G Fair=1
 cover: read_slang -D FORMAL -f files.f --top hd_fv_jobs
 # register file outputs become free inputs constrained by the harness

@@ -5,6 +5,11 @@ module hd_fv_jobs
     parameter bit Fair = 1'b0,
     parameter int unsigned Patience = 2,
     parameter int unsigned Bound = 10,
+    parameter bit SmallRings = 1'b0,
+    parameter int unsigned RingSize = 1,
+    parameter logic [3:0] Rings = 4'b1111,
+    parameter bit WrapWitness = 1'b0,
+    parameter int unsigned WrapRing = 0,
     localparam int unsigned SlotIdxW = 2
 ) (
     input logic clk_i,
@@ -55,7 +60,6 @@ module hd_fv_jobs
   ) u_jobs (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .apb_req_i        ('0),
       .apb_rsp_o        (),
       .safety_reg_req_o (),
       .safety_reg_rsp_i (safety_reg_rsp_i),
@@ -92,7 +96,6 @@ module hd_fv_jobs
       .bank_use_idx_o   (),
       .load_req_valid_o (),
       .load_req_bank_o  (),
-      .load_req_ready_i (1'b0),
       .result_valid_i   (result_valid_i),
       .result_ready_o   (result_ready),
       .result_job_i     (result_job),
@@ -109,7 +112,10 @@ module hd_fv_jobs
       .poison_rings_i   (poison_rings_i),
       .fault_o          (),
       .done_event_o     (),
-      .stage_mon_o      ()
+      .stage_mon_o      (),
+      // inputs held idle, where inputs added to hd_jobs are tied off as well
+      .apb_req_i        ('0),
+      .load_req_ready_i (1'b0)
   );
 
   // reset in the first cycle only
@@ -237,6 +243,30 @@ module hd_fv_jobs
   // settings normally written through the host port
   logic [NumRings-1:0] ring_stopped;
 
+  // settings that the host leaves alone while rings run
+  typedef struct packed {
+    logic enable;
+    logic [3:0] credit_limit;
+    logic [15:0] fetch_delay;
+    logic [NumRings-1:0] ring_enable;
+    logic [NumRings-1:0][2:0] ring_prio;
+    logic [NumRings-1:0][3:0] ring_size;
+  } settings_t;
+
+  settings_t settings;
+  settings_t settings_q;
+
+  assign settings = '{
+          enable: u_jobs.enable,
+          credit_limit: u_jobs.credit_limit,
+          fetch_delay: u_jobs.fetch_delay,
+          ring_enable: u_jobs.ring_enable,
+          ring_prio: u_jobs.ring_prio,
+          ring_size: u_jobs.ring_size
+      };
+
+  always_ff @(posedge clk_i) settings_q <= settings;
+
   assign ring_stopped = u_jobs.ring_stopped;
 
   always_comb begin
@@ -247,6 +277,13 @@ module hd_fv_jobs
     // no engine reset, no codebook load and no position writes
     assume (!u_jobs.clear && !u_jobs.drain && !u_jobs.cb_start);
     assume ((u_jobs.cons_wr == '0) && (u_jobs.counter_wr == '0));
+
+    // small rings with fixed settings, so that rings wrap within the depth
+    if (SmallRings) begin
+      for (int r = 0; r < NumRings; r++) assume (u_jobs.ring_size[r] == 4'(RingSize));
+      if (!init_q) assume (settings == settings_q);
+      assume ((u_jobs.ring_enable & ~Rings) == '0);
+    end
 
     // descriptor reads return in order per ring
     if (land_valid_i) begin
@@ -281,8 +318,24 @@ module hd_fv_jobs
     end
   end
 
+  // record that starts the third pass over a ring
+  localparam logic [15:0] WrapIndex = 16'(2 << RingSize);
+
+  logic wrap_record;
+
+  assign wrap_record = rec_valid && rec_ready_i && (rec_cmd.ring == 2'(WrapRing)) &&
+      (rec_payload.ring_index == WrapIndex);
+
+  // The witness task expects this assertion to fail. Its trace is the
+  // shortest in which one ring writes the first record of its third pass.
+  always_comb begin
+    if (WrapWitness && !init_q && rst_ni) begin
+      wrap_witness : assert (!wrap_record);
+    end
+  end
+
   hd_fv_jobs_check #(
-      .Bound(Fair ? Bound : 0)
+      .Bound((Fair && !WrapWitness) ? Bound : 0)
   ) u_check (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

@@ -15,9 +15,21 @@ for sby_file in ${@:-hd_fv_*.sby}; do
     log="$out/${name}_${task}.log"
     rm -rf "$out/${name}_${task}"
     timeout "$limit" sby -f --prefix "$out/$name" "$sby_file" "$task" >"$log" 2>&1
-    status=$(grep -o 'DONE ([A-Z]*' "$log" | tail -n 1 | cut -d'(' -f2)
+    done_line=$(grep -o 'DONE ([A-Z]*, rc=[0-9]*' "$log" | tail -n 1)
+    status=$(echo "$done_line" | sed -n 's/DONE (\([A-Z]*\),.*/\1/p')
+    code=$(echo "$done_line" | sed -n 's/.*rc=//p')
+    # a witness task expects its one assertion to fail, and sby then returns 0
+    if [ "$status" = FAIL ] && [ "$code" = 0 ]; then
+      if grep -q 'failed assertion .*wrap_witness' "$log"; then
+        echo "$name $task: FAIL as expected"
+      else
+        echo "$name $task: FAIL of another assertion"
+        failed=1
+      fi
+      continue
+    fi
     echo "$name $task: ${status:-TIMEOUT}"
-    [ "$status" = PASS ] || failed=1
+    [ "$status" = PASS ] && [ "$code" = 0 ] || failed=1
   done
 done
 
