@@ -175,3 +175,241 @@ Fault outputs are one-cycle pulses. ``stage_mon_o.busy`` is high while the
 stage holds a job, ``stage_mon_o.moved`` pulses when a beat enters or leaves it.
 hd_safety holds every stage watchdog cleared while the engine is in the safe
 state, and the own alive counter keeps counting there.
+
+Numeric precision
+-----------------
+
+The estimator rounds at the points below. Every other operation is exact.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Unit
+     - Quantization
+   * - hd_cond
+     - Scaling by ``2^-e`` rounds to nearest and saturates to plus or minus
+       32767. With unity calibration it is exact for the accuracy scenes,
+       whose exponent is never positive.
+   * - hd_cov
+     - The 40-bit covariance is exact. The basis is shifted so that its
+       largest part lies at bit 15 of the 20-bit word, and a right shift
+       rounds to nearest.
+   * - hd_qr
+     - Each CORDIC pipeline carries 32 bits (20, 2 guard and 10 fraction
+       bits) through 22 micro-rotations whose shifts truncate. The gain
+       correction multiplies by 10188014 x 2^-24 in three 8-bit slices, each
+       product truncated 6 bits below the output LSB, and rounds to nearest.
+       The phase rotation hands its result to the Givens rotations with 4
+       more fraction bits, so an element is rounded to the 20-bit word once
+       per processor. The residuals passed between processors and the rows of
+       Q^H are 20-bit words.
+   * - hd_match
+     - Products and sums are exact. The square of each accumulator is formed
+       from its part above bit 12 and the cross term with the part below,
+       each rounded to a quarter LSB, and the sum over the rows is rounded to
+       the LSB and saturates at 32 bits. Only the square of the low part is
+       left out.
+   * - hd_peak
+     - The threshold product is truncated. The 16-bit quotient is rounded to
+       the 15-bit offset.
+
+``dv/scripts/hd_fixed.py`` emulates these steps bit for bit, and any stage can
+run in floating point instead. At seed 1 it reproduces every index miss of the
+accuracy runs of both builds, with the design's peaks, and every offset miss.
+The classifier checks this agreement and fails when a single miss differs.
+
+Floor rule
+~~~~~~~~~~
+
+The floating-point model (``dv/scripts/hd_model.py``) and the array apply
+RANK_FLOOR differently. The array rotates every column and zeroes the Q^H row
+of a column whose r_kk is below the floor, as the orthonormalization rule of
+the interface specification states. The model leaves such a column out of the
+QR, so later columns are orthogonalized against the kept columns only. When a
+dropped column precedes a kept one, the two sides keep different subspaces and
+compute different later r_kk, without any quantization. Columns headed
+"masked" below count misses against a floating-point model that follows the
+specified rule.
+
+Classification of misses
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The accuracy runs at seed 1 (``bash dv/run.sh accuracy small`` and
+``large``) give the figures below.
+
+=====  ==========================  ===========================
+Build  Peak indices match          Offsets within 0.05 step
+=====  ==========================  ===========================
+Small  1,000 of 1,052 (95.1%)      2,885 of 3,064 (94.2%)
+Large  738 of 803 (91.9%)          2,930 of 3,081 (95.1%)
+=====  ==========================  ===========================
+
+Every miss of these runs is assigned to one class by::
+
+   python3 dv/scripts/hd_classify.py \
+       --log build/verif/small/accuracy_verilator_1.log \
+       --scenes build/verif/small/scenes_accuracy_2000.txt
+
+and likewise for the large build. An index miss takes the first class that
+applies, in the order of the table.
+
+=========================================================  =====  =====
+Class                                                      Small  Large
+=========================================================  =====  =====
+(a) Column kept on one side and dropped on the other       4      38
+(f) Same columns kept, a dropped one ahead of a kept one   3      4
+(c) Top-K or threshold decision flips                      0      0
+(b) Peak moves by up to two codewords                      44     22
+(e) Other                                                  1      1
+Index misses                                               52     65
+(d) Offset beyond 0.05 step at a matching index            179    151
+=========================================================  =====  =====
+
+In class (b) the model's score difference between its peak codeword and the
+one the design reports is below the sum of the design's score errors at the
+two. Of the class (a) misses, 3 (small) and 33 (large) occur in floating
+point with the array's rule as well, so they come from the floor rule and not
+from quantization, like class (f). In both class (e) scenes (small 1362, large
+1929) a weak peak whose shape depends on a column with r_kk near the floor (90
+and 71) disappears. The design's scores there differ from the model's by 1.5%
+and 2.8% and form no local maximum, and another codeword takes the place. The
+classifier also reruns every miss with one stage quantized alone. With only
+the basis rounded, 25 of the 44 small and 11 of the 22 large class (b) misses
+recur, and with only the QR quantized 21 and 3. hd_match and hd_peak alone
+cause none.
+
+A floating-point QR of the model's basis gives an r_kk between 0x20 and 0x80
+in 113 of the first 400 small scenes and 203 of the first 400 large ones. The
+count holds, but in the small build few misses come from a decision at the
+floor itself. Most come from the precision of the columns just above it. A
+column with r_kk near 0x40 carries six or seven significant bits through the
+20-bit words, so its direction is known to about 1%. The scores near a peak
+then move by more than 0.1% against one neighbour in twenty (the p95 error
+below), while one model peak in nine has its two highest codewords within
+0.1% of each other. The qualifying scenes that keep a column with r_kk below 0x100 (562 of
+1,052 small, 614 of 803 large) hold 45 of the 52 small and 52 of the 65 large
+index misses. In the large build the floor rule of the model accounts for 37
+of the 65 index misses.
+
+Stage error budget
+~~~~~~~~~~~~~~~~~~
+
+Each row quantizes one stage as listed and runs the rest in floating point
+with the array's floor rule at RANK_FLOOR 0x40. The score error is the error
+of the rise and fall of each model peak (its score minus that of a neighbour)
+in parts per million of the peak score. A scale common to all scores moves no
+peak, so it is not counted. Misses are counted against the model as the
+accuracy test does, and against the masked model. The figures come from::
+
+   python3 dv/scripts/hd_errbudget.py \
+       --scenes build/verif/small/scenes_accuracy_2000.txt
+
+and likewise for the large build, with the scene files of the accuracy runs.
+The small build has 1,052 qualifying scenes (1,058 masked) and the large build
+803 (813 masked). Misses are given as small / large.
+
+============================  ===========  ===========  =======  =========  =======  =========
+Stage quantized alone         Error        Error        Index    Offset     Masked   Masked
+                              median       p95          misses   misses     index    offset
+============================  ===========  ===========  =======  =========  =======  =========
+None                          0 / 0        0 / 0        6 / 39   1 / 21     0 / 0    0 / 0
+hd_cond normalization         0 / 0        0 / 0        6 / 39   1 / 21     0 / 0    0 / 0
+Basis, rounded (as built)     9.1 / 12.6   872 / 927    40 / 62  138 / 120  36 / 37  145 / 145
+Basis, truncated              15.7 / 19.1  1590 / 1290  67 / 82  188 / 130  65 / 56  194 / 147
+QR as built                   16.4 / 30.5  915 / 1190   52 / 65  144 / 123  48 / 33  149 / 148
+QR before (18 steps, 6 bits)  21.3 / 42    1170 / 1490  49 / 83  174 / 125  46 / 66  177 / 140
+QR, 28 steps                  16.8 / 30.7  896 / 1140   44 / 65  147 / 126  40 / 36  154 / 145
+QR, 24-bit words              1.1 / 1.9    61.8 / 73.9  11 / 41  1 / 24     5 / 4    0 / 4
+QR, 24-bit words, 28 steps    0.98 / 1.8   53.2 / 69.2  7 / 39   1 / 21     1 / 1    0 / 2
+Score as built                2e-4 / 1e-4  6e-4 / 3e-4  6 / 39   1 / 21     0 / 0    0 / 0
+Score, 8 more bits            7e-7 / 4e-7  2e-6 / 1e-6  6 / 39   1 / 21     0 / 0    0 / 0
+Quotient as built             0 / 0        0 / 0        6 / 39   1 / 21     0 / 0    0 / 0
+Quotient, 15 bits, truncated  0 / 0        0 / 0        6 / 39   1 / 21     0 / 0    0 / 0
+============================  ===========  ===========  =======  =========  =======  =========
+
+The row "QR before" is the array before its change to one rounding per
+processor (18 micro-rotations, 6 fraction bits, each pipeline output rounded
+to the word). The rows with 24-bit words take the basis unrounded with its
+largest part at bit 19. The other QR rows keep the 20-bit words.
+
+Whole datapath
+~~~~~~~~~~~~~~
+
+The next table quantizes every stage, with the changes listed, at two floors.
+Wider words move the basis's largest part up by the same number of bits and
+widen the basis word, the residual words and Q^H alike, with RANK_FLOOR
+scaled along. hd_match then takes the wider Q^H at the same score scale. At
+0x400 more scenes qualify: 1,419 small (1,420 masked) and 1,741 large (1,761
+masked). The same command gives these figures.
+
+============================  =====  =======  =========  =======  =========
+Datapath                      Floor  Index    Offset     Masked   Masked
+                                     misses   misses     index    offset
+============================  =====  =======  =========  =======  =========
+As built                      0x40   52 / 65  179 / 151  49 / 42  184 / 168
+QR 28 steps                   0x40   49 / 65  182 / 164  46 / 46  186 / 183
+Words 2 bits wider            0x40   15 / 50  43 / 59    11 / 15  46 / 67
+Words 4 bits wider            0x40   12 / 44  3 / 25     6 / 5    2 / 8
+Words 2 bits wider, 28 steps  0x40   16 / 49  45 / 66    12 / 19  48 / 70
+Words 4 bits wider, 28 steps  0x40   8 / 43   2 / 21     2 / 5    1 / 7
+As built                      0x400  25 / 68  7 / 20     2 / 1    3 / 4
+QR 28 steps                   0x400  25 / 68  7 / 19     2 / 2    3 / 3
+Words 2 bits wider            0x400  24 / 69  3 / 15     0 / 1    0 / 0
+Words 4 bits wider            0x400  24 / 68  4 / 16     0 / 0    0 / 0
+Words 2 bits wider, 28 steps  0x400  24 / 68  3 / 17     0 / 0    0 / 0
+Words 4 bits wider, 28 steps  0x400  24 / 68  3 / 16     0 / 0    0 / 0
+============================  =====  =======  =========  =======  =========
+
+Rank floor
+~~~~~~~~~~
+
+Both sides use the same floor. The float column counts the floating-point
+datapath with the array's rule against the model, which is the floor rule
+alone. The same command gives these figures.
+
+======  ===========  ========  ========  =========  =======  =========
+Floor   Qualifying   Float     Design    Design     Masked   Masked
+        scenes       index     index     offset     index    offset
+======  ===========  ========  ========  =========  =======  =========
+0x1000  1605 / 1954  47 / 100  47 / 100  27 / 87    0 / 0    0 / 0
+0x400   1419 / 1741  24 / 68   25 / 68   7 / 20     2 / 1    3 / 4
+0x100   1253 / 1345  31 / 83   37 / 93   33 / 85    7 / 17   31 / 97
+0x40    1052 / 803   6 / 39    52 / 65   179 / 151  49 / 42  184 / 168
+0x20    1028 / 704   1 / 3     53 / 36   193 / 123  52 / 35  193 / 120
+0x10    1025 / 698   0 / 0     52 / 33   191 / 118  52 / 33  191 / 118
+0x8     1025 / 698   0 / 0     52 / 33   191 / 118  52 / 33  191 / 118
+0x4     1025 / 698   0 / 0     52 / 33   191 / 118  52 / 33  191 / 118
+======  ===========  ========  ========  =========  =======  =========
+
+A lower floor removes the floor-rule misses but keeps more columns of low
+precision, so the design still misses 5.1% of the small and 4.7% of the large
+scenes. A higher floor drops those columns on both sides.
+
+Widths to change
+~~~~~~~~~~~~~~~~
+
+The score of hd_match and the quotient of hd_peak cost no miss, and hd_cond is
+exact on these scenes. Accuracy is set by the basis word and the QR words.
+More micro-rotations gain little while the words stay at 20 bits, because
+every residual passed between processors is rounded at the same LSB as the
+basis, and a column just above the floor keeps only a few significant bits.
+
+The model must first apply the floor as the interface specification states,
+which removes 6 small and 39 large misses at 0x40. Against a model that does,
+the following changes are expected to reach the index target:
+
+* At RANK_FLOOR 0x40, the basis word and the QR words are widened by four bits
+  (the basis's largest part at bit 19 of a 24-bit word) with the CORDIC as
+  built. This leaves 6 of 1,058 small (0.6%) and 5 of 813 large (0.6%) index
+  misses, and 2 and 8 offset misses. With 28 micro-rotations it leaves 2
+  (0.2%) and 5 (0.6%), and 1 and 7 offsets. The offset target is not met at
+  this floor.
+* RANK_FLOOR is raised to 0x400 and the words are widened by four bits. This
+  leaves no index and no offset miss in either build. With two bits it leaves
+  one large index miss. The design as built misses 2 small (0.1%) and 1 large
+  (0.1%) index and 3 and 4 offsets at this floor.
+
+A higher floor changes the estimator, because it drops basis columns that a
+wider datapath could keep. Its effect on the angle error against the true
+sources was not evaluated. Only seed 1 was run.

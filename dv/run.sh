@@ -30,7 +30,7 @@ cd "$root"
 # measurement runs take their scenes from the generator at test time
 plusargs=(+TEST="$test_name")
 case $test_name in
-  throughput | accuracy)
+  throughput | throughput_st | accuracy)
     # they also run without coverage, which would slow them down, and leave a marker instead
     if [ "$coverage" = 1 ]; then
       touch "$out/data/${test_name}_$seed.measurement"
