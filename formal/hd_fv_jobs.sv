@@ -113,9 +113,13 @@ module hd_fv_jobs
       .fault_o          (),
       .done_event_o     (),
       .stage_mon_o      (),
+      .st_admit_o       (),
       // inputs held idle, where inputs added to hd_jobs are tied off as well
       .apb_req_i        ('0),
-      .load_req_ready_i (1'b0)
+      .load_req_ready_i (1'b0),
+      .st_pending_i     (1'b0),
+      .st_busy_i        (1'b0),
+      .st_desc_i        ('0)
   );
 
   // reset in the first cycle only
