@@ -229,59 +229,21 @@ throughput_st  The throughput run (2,000 jobs, reads of 100 to 400 cycles, write
                self-test must pass with none mismatched or skipped
 =============  ============================================================================
 
-The three tests were run at seed 1 in Verilator on the RTL that contains the
-SECDED code but not yet the self-test, the ECC registers or PROG_ERROR.
+The three tests were run at seed 1 in Verilator (``dv/run.sh TEST BUILD``) on
+the RTL with the self-test, the SECDED code and the ECC registers.
 
 =============  ==============  ==============  ==========================================================
-Test           Small           Large           Reason
+Test           Small           Large           Result
 =============  ==============  ==============  ==========================================================
-reload         V fail          V fail          ECC_CORR, ECC_UNCORR and ECC_LAST are not built
-                                               (``pslverr``). The record of the job poisoned with 0x42
-                                               has the low-rank status bit set, which no other fault
-                                               code sets
-selftest       not run         not run         The self-test is not built
-throughput_st  not run         not run         The self-test is not built
+reload         V fail          V fail          Every check passes except one. The record of the job
+                                               poisoned with 0x42 has the low-rank status bit set,
+                                               which no other fault code sets
+selftest       V pass          V pass          Signature 5645D409 (small) and 5E987624 (large)
+throughput_st  V pass          V pass          256.0822 and 512.5431 cycles per record with the
+                                               self-test on, against limits of 258.56 and 517.12.
+                                               One (small) and two (large) self-tests passed
 =============  ==============  ==============  ==========================================================
 
-Apart from these, the reload test passed every check on both builds: single
-flips in data and check bits were corrected with every record unchanged and
-source 10 raised, the double flip poisoned exactly the job that read it with
-0x42, raised source 11 and left bank 1 INVALID until the reload, and every
-failed load left the bank unselectable.
-=======
-Every test of ``dv/tests.txt`` runs on both builds. Sizes that depend on the
-build (slot capacity, the limits of N, Kb, K, L, V and cw_count, the bank
-count and the bus width) are taken from the configuration struct, and scenes
-from the build's own case files.
-
-Self-test, SECDED and codebook reload
--------------------------------------
-
-The self-test job runs on the self-test stream and writes no record, so the
-testbench observes it through the self-test registers, the fault pair, the
-interrupts and the reads with AXI ID 9. The reference model does not compute
-scores bit for bit, so it cannot predict the signature. The testbench
-therefore takes a known answer: it runs the self-test once with source 18
-disabled, writes ST_LAST_SIG into ST_EXP_SIG, and requires every later run on
-the same object and bank to pass with that signature. The same scene also
-runs as a ring job on the self-test bank, and the model checks its record.
-
-Bits are flipped through the backdoor of the RAM model of each bank
-(``flip_bit`` and ``peek`` of ``dut.u_cb.g_bank[b].u_ram``). Bank word
-``c * NumCh / MatchElems + w`` holds elements ``w * MatchElems`` onward of
-codeword c, in the low ``32 * MatchElems`` bits, with the check bits above
-them. Before a flip the data part read with ``peek`` must equal the loaded
-samples, and after it exactly the flipped bit must have changed. A single flip
-goes into the first word of the strongest peak of the scene that reads it, so
-a record would change if the flip were not corrected. A double flip changes
-two bits of one sample.
-
-Jobs that name bank 1 are judged by the state of bank 1 when they are
-admitted. Before each load every job on bank 1 is waited for until it is
-admitted, and the job admitted during a load meets reads of 3,000 cycles,
-which keep the load running until it is admitted.
-
-=============  =====================================================================
 Results
 -------
 
