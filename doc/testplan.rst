@@ -309,10 +309,11 @@ Label                        Event                                              
 ``cp_rst_fetching``          rst_ni while fetching                                       reset
 ``cp_rst_computing``         rst_ni while computing                                      reset
 ``cp_rst_writing``           rst_ni while writing records                                reset
-``cp_eng_rst_idle``          Engine reset with the block idle                            reset, alive
+``cp_eng_rst_idle``          Engine reset with the block idle                            reset, alive, progerr
 ``cp_eng_rst_fetching``      Engine reset while fetching                                 reset, classes
-``cp_eng_rst_computing``     Engine reset while computing                                reset, classes, safe
-``cp_eng_rst_writing``       Engine reset while writing records                          reset, progerr
+``cp_eng_rst_computing``     Engine reset while computing                                reset, classes, safe,
+                                                                                         progerr
+``cp_eng_rst_writing``       Engine reset while writing records                          reset
 ``cp_selftest_pass``         ST_PASS read as nonzero                                     selftest
 ``cp_selftest_mismatch``     ST_MISMATCH read as nonzero, or FAULT_STATUS with source    selftest
                              18
