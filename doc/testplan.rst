@@ -125,7 +125,7 @@ e2e         Corrupted CRC, replayed, reordered, wrong data ID and wrong length  
             within 32 cycles. A job on a bank whose load failed is admitted
             before the next load starts
 limits      Every descriptor limit at and one above its value, alignment,       DR2, Kb above N, edge   V pass,       V pass,
-            invalid bank, configuration reject source. A job of one codeword                            S not run     S not run
+            invalid bank, configuration reject source. A job of one codeword                            S pass        S pass
             reports one peak at index 0 with offset 0 and its edge flag
 skip        Gap window 1 with a descriptor SLVERR, a snapshot CRC fault, a job  DR3, counter wrap       V pass,       V pass,
             poisoned while the ring's previous snapshot is in flight, and                               S pass        S pass
@@ -134,7 +134,7 @@ slverr      SLVERR mid-snapshot, DECERR on a descriptor, a record write         
             retried once, retries run out (ring stops, writes nothing more),                            S pass        S pass
             host recovery
 reset       rst_ni and engine reset with a W burst open and reads               DR4, DR5, use case 5    V pass,       V pass,
-            outstanding, then each reset with the block idle, with only reads                           S not run     S not run
+            outstanding, then each reset with the block idle, with only reads                           S fail        S fail
             open and with no transfer open while a job computes, recovery
             with every record once after each, then SLVERR on record k, OKAY
             on k + 1, rst_ni, recovery. The first access after rst_ni waits
@@ -166,13 +166,13 @@ admission   A ring whose host stops consuming does not block the others,        
 fullscale   Samples of -32768 with L x S = 256, a plateau across the codebook   DR12, DR8               V pass,       V pass,
                                                                                                         S pass        S pass
 stray       Under traffic on all four rings: a stray R beat on an idle ID, a    DR4                     V pass,       V pass,
-            stray B response on an idle write ID, six of each, one R beat                               S not run     S not run
+            stray B response on an idle write ID, six of each, one R beat                               S pass        S pass
             between ARVALID and ARREADY, then six of every kind. The fault
             pair within 32 cycles, FAULT_STATUS holds only the stray source,
             FAULT_FIRST names it, every record is right and every job has
             exactly one
 progerr     Ring-position writes to an enabled ring with jobs in flight and to  Registers               V fail,       V fail,
-            a disabled ring that is not idle: pslverr, nothing changed,                                 S not run     S not run
+            a disabled ring that is not idle: pslverr, nothing changed,                                 S fail        S fail
             PROG_ERROR bit, programming error source and fault pair, records
             and CPL_PROD right. DESC_CONS written in the first cycle after
             the read that shows IDLE is taken, and the rewound job rewrites
@@ -343,5 +343,12 @@ instead of refused. The design's own record-order assertion then fails,
 RING_STATUS.IDLE never returns and the ring's remaining records are lost.
 The self-test registers also answer ``pslverr``, because the self-test is not
 built.
+
+``reset`` fails on both builds in the team simulator, which starts the design
+from a random state. Every check of the testbench passes, but after the first
+engine reset (with a W burst open and reads outstanding) the design's own
+assertions fail in ``hd_secded_dec.sv`` (line 116) and ``hd_qr.sv`` (line
+264), and in the large build also in ``hd_qr_proc.sv`` (line 320). Verilator
+passes the same test.
 
 Failing tests stay in and are listed in ``known_issues.rst``.
