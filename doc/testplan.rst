@@ -189,11 +189,99 @@ accuracy    Peak indices and offsets over 2,000 random scenes                   
 Single and double bit flips through the RAM backdoor (use case 4) are not
 tested, because SECDED is not built yet.
 
+Test           Checks
+=============  ============================================================================
+reload         Bank 1 reloaded 12 times with plain and reversed codewords, while rings
+               2 and 3 run on bank 0 and rings 0 and 1 pick a bank at random. Every
+               second load fails by CRC, data ID, length, SLVERR or replay after a
+               good load: CB_CMD, BANK_STATUS, the load and E2E sources, and
+               0x41 for a job on that bank afterwards. A job admitted while a load is
+               queued gets 0x41. Single flips in a data bit and a check bit with one job
+               reading each: ECC_CORR, ECC_LAST, source 10 and the record equal to its
+               quiet run. A single flip in bank 0 under traffic. A double flip in bank 1
+               read by one job: 0x42 for that job only, ECC_UNCORR, ECC_LAST, source 11,
+               bank 1 INVALID, 0x41 for the next job, VALID after a reload. Every
+               record against the model and against the quiet run of its scene and
+               content, and records of each ring written in ring order
+selftest       Known answer, then passes at a 20,000-cycle interval while all rings run
+               (one pass per expiry, no overrun). Another block of the same shape must
+               give another signature. Mismatch and skip (corrupted CRC) in classes 0,
+               1 and 2: ST counters, ST_STATUS, ST_LAST_SIG, sources 18 and 19, the
+               fault pair, SAFE_STATUS, IRQ_STATUS.error and ``irq_error_o``, and the
+               engine reset after class 2. Skip for a wrong CRC, data ID, length and
+               SLVERR (fault code in ST_STATUS, FAULT_FIRST naming stream 9), for Kb
+               above N (0x31 and the configuration reject source) and for a double flip
+               in the self-test bank (0x42, bank INVALID). A load of the self-test bank
+               behind a busy self-test, a self-test triggered during a reload of its
+               bank (pending, overrun on a second trigger) and the timer running
+               through six reloads (DR7): no mismatch, no skip, the rings unaffected.
+               Pending on an INVALID bank: no read of the object, the rings run, a
+               setup write is refused (PROG_ERROR[5], source 20), CANCEL withdraws it,
+               and a new trigger runs after the load. A busy self-test dropped by the
+               engine reset with no outcome, a trigger during an engine reset kept
+               pending and run after it, and a pending self-test held in the safe
+               state with two more triggers counted as overruns. Overrun at a 500-cycle
+               interval: passes and overruns add up to the expiries. Records of every
+               ring in ring order throughout
+throughput_st  The throughput run (2,000 jobs, reads of 100 to 400 cycles, write
+               back-pressure) with the self-test on at 450,000 cycles on bank 0 with a
+               known answer. The rate must be within 1% of the target, and at least one
+               self-test must pass with none mismatched or skipped
+=============  ============================================================================
+
+The three tests were run at seed 1 in Verilator on the RTL that contains the
+SECDED code but not yet the self-test, the ECC registers or PROG_ERROR.
+
+=============  ==============  ==============  ==========================================================
+Test           Small           Large           Reason
+=============  ==============  ==============  ==========================================================
+reload         V fail          V fail          ECC_CORR, ECC_UNCORR and ECC_LAST are not built
+                                               (``pslverr``). The record of the job poisoned with 0x42
+                                               has the low-rank status bit set, which no other fault
+                                               code sets
+selftest       not run         not run         The self-test is not built
+throughput_st  not run         not run         The self-test is not built
+=============  ==============  ==============  ==========================================================
+
+Apart from these, the reload test passed every check on both builds: single
+flips in data and check bits were corrected with every record unchanged and
+source 10 raised, the double flip poisoned exactly the job that read it with
+0x42, raised source 11 and left bank 1 INVALID until the reload, and every
+failed load left the bank unselectable.
+=======
 Every test of ``dv/tests.txt`` runs on both builds. Sizes that depend on the
 build (slot capacity, the limits of N, Kb, K, L, V and cw_count, the bank
 count and the bus width) are taken from the configuration struct, and scenes
 from the build's own case files.
 
+Self-test, SECDED and codebook reload
+-------------------------------------
+
+The self-test job runs on the self-test stream and writes no record, so the
+testbench observes it through the self-test registers, the fault pair, the
+interrupts and the reads with AXI ID 9. The reference model does not compute
+scores bit for bit, so it cannot predict the signature. The testbench
+therefore takes a known answer: it runs the self-test once with source 18
+disabled, writes ST_LAST_SIG into ST_EXP_SIG, and requires every later run on
+the same object and bank to pass with that signature. The same scene also
+runs as a ring job on the self-test bank, and the model checks its record.
+
+Bits are flipped through the backdoor of the RAM model of each bank
+(``flip_bit`` and ``peek`` of ``dut.u_cb.g_bank[b].u_ram``). Bank word
+``c * NumCh / MatchElems + w`` holds elements ``w * MatchElems`` onward of
+codeword c, in the low ``32 * MatchElems`` bits, with the check bits above
+them. Before a flip the data part read with ``peek`` must equal the loaded
+samples, and after it exactly the flipped bit must have changed. A single flip
+goes into the first word of the strongest peak of the scene that reads it, so
+a record would change if the flip were not corrected. A double flip changes
+two bits of one sample.
+
+Jobs that name bank 1 are judged by the state of bank 1 when they are
+admitted. Before each load every job on bank 1 is waited for until it is
+admitted, and the job admitted during a load meets reads of 3,000 cycles,
+which keep the load running until it is admitted.
+
+=============  =====================================================================
 Results
 -------
 

@@ -1495,6 +1495,9 @@ string test_names[$] = '{
     "accuracy",
     "classes",
     "bank",
+    "reload",
+    "selftest",
+    "throughput_st",
     "stray",
     "progerr"
 };
