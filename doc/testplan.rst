@@ -186,9 +186,42 @@ throughput  Cycles per record in steady state and worst latency, at read        
 accuracy    Peak indices and offsets over 2,000 random scenes                   Accuracy                V fail        V fail
 ==========  ==================================================================  ======================  ============  ============
 
-Single and double bit flips through the RAM backdoor (use case 4) are not
-tested, because SECDED is not built yet.
+Bit flips through the RAM backdoor (use case 4) and the self-test are tested
+by ``reload`` and ``selftest`` (see Self-test, SECDED and codebook reload).
 
+Every test of ``dv/tests.txt`` runs on both builds. Sizes that depend on the
+build (slot capacity, the limits of N, Kb, K, L, V and cw_count, the bank
+count and the bus width) are taken from the configuration struct, and scenes
+from the build's own case files.
+
+Self-test, SECDED and codebook reload
+-------------------------------------
+
+The self-test job runs on the self-test stream and writes no record, so the
+testbench observes it through the self-test registers, the fault pair, the
+interrupts and the reads with AXI ID 9. The reference model does not compute
+scores bit for bit, so it cannot predict the signature. The testbench
+therefore takes a known answer: it runs the self-test once with source 18
+disabled, writes ST_LAST_SIG into ST_EXP_SIG, and requires every later run on
+the same object and bank to pass with that signature. The same scene also
+runs as a ring job on the self-test bank, and the model checks its record.
+
+Bits are flipped through the backdoor of the RAM model of each bank
+(``flip_bit`` and ``peek`` of ``dut.u_cb.g_bank[b].u_ram``). Bank word
+``c * NumCh / MatchElems + w`` holds elements ``w * MatchElems`` onward of
+codeword c, in the low ``32 * MatchElems`` bits, with the check bits above
+them. Before a flip the data part read with ``peek`` must equal the loaded
+samples, and after it exactly the flipped bit must have changed. A single flip
+goes into the first word of the strongest peak of the scene that reads it, so
+a record would change if the flip were not corrected. A double flip changes
+two bits of one sample.
+
+Jobs that name bank 1 are judged by the state of bank 1 when they are
+admitted. Before each load every job on bank 1 is waited for until it is
+admitted, and the job admitted during a load meets reads of 3,000 cycles,
+which keep the load running until it is admitted.
+
+=============  ============================================================================
 Test           Checks
 =============  ============================================================================
 reload         Bank 1 reloaded 12 times with plain and reversed codewords, while rings
@@ -248,40 +281,7 @@ flips in data and check bits were corrected with every record unchanged and
 source 10 raised, the double flip poisoned exactly the job that read it with
 0x42, raised source 11 and left bank 1 INVALID until the reload, and every
 failed load left the bank unselectable.
-=======
-Every test of ``dv/tests.txt`` runs on both builds. Sizes that depend on the
-build (slot capacity, the limits of N, Kb, K, L, V and cw_count, the bank
-count and the bus width) are taken from the configuration struct, and scenes
-from the build's own case files.
 
-Self-test, SECDED and codebook reload
--------------------------------------
-
-The self-test job runs on the self-test stream and writes no record, so the
-testbench observes it through the self-test registers, the fault pair, the
-interrupts and the reads with AXI ID 9. The reference model does not compute
-scores bit for bit, so it cannot predict the signature. The testbench
-therefore takes a known answer: it runs the self-test once with source 18
-disabled, writes ST_LAST_SIG into ST_EXP_SIG, and requires every later run on
-the same object and bank to pass with that signature. The same scene also
-runs as a ring job on the self-test bank, and the model checks its record.
-
-Bits are flipped through the backdoor of the RAM model of each bank
-(``flip_bit`` and ``peek`` of ``dut.u_cb.g_bank[b].u_ram``). Bank word
-``c * NumCh / MatchElems + w`` holds elements ``w * MatchElems`` onward of
-codeword c, in the low ``32 * MatchElems`` bits, with the check bits above
-them. Before a flip the data part read with ``peek`` must equal the loaded
-samples, and after it exactly the flipped bit must have changed. A single flip
-goes into the first word of the strongest peak of the scene that reads it, so
-a record would change if the flip were not corrected. A double flip changes
-two bits of one sample.
-
-Jobs that name bank 1 are judged by the state of bank 1 when they are
-admitted. Before each load every job on bank 1 is waited for until it is
-admitted, and the job admitted during a load meets reads of 3,000 cycles,
-which keep the load running until it is admitted.
-
-=============  =====================================================================
 Results
 -------
 
