@@ -171,7 +171,7 @@ stray       Under traffic on all four rings: a stray R beat on an idle ID, a    
             pair within 32 cycles, FAULT_STATUS holds only the stray source,
             FAULT_FIRST names it, every record is right and every job has
             exactly one
-progerr     Ring-position writes to an enabled ring with jobs in flight and to  Registers               V fail,       V fail,
+progerr     Ring-position writes to an enabled ring with jobs in flight and to  Registers               V pass,       V fail,
             a disabled ring that is not idle: pslverr, nothing changed,                                 S fail        S fail
             PROG_ERROR bit, programming error source and fault pair, records
             and CPL_PROD right. DESC_CONS written in the first cycle after
@@ -423,14 +423,14 @@ target before the latest changes to the QR array, the match engine and the
 AXI read engine were merged. All three seeds miss, so the miss does not come
 from one random draw.
 
-``progerr`` fails on both builds, because the refusal of writes that meet
-running state is not built. PROG_ERROR (0x030) answers ``pslverr``, and no
-refused write raises the programming error source or the fault pair. A
-DESC_CONS write to a disabled ring with an admitted job in flight is taken
-instead of refused. The design's own record-order assertion then fails,
-RING_STATUS.IDLE never returns and the ring's remaining records are lost.
-The self-test registers also answer ``pslverr``, because the self-test is not
-built.
+``progerr`` passes in the small build in Verilator on the RTL that contains the
+self-test and PROG_ERROR. The large-build result and both team simulator
+results are from the RTL before that merge, on which PROG_ERROR (0x030)
+answered ``pslverr``, no refused write raised the programming error source or
+the fault pair, and a DESC_CONS write to a disabled ring with an admitted job
+in flight was taken instead of refused. The design's own record-order
+assertion then failed, RING_STATUS.IDLE never returned and the ring's
+remaining records were lost.
 
 ``reset`` fails on both builds in the team simulator, which starts the design
 from a random state. Every check of the testbench passes, but after the first
