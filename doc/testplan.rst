@@ -383,7 +383,7 @@ Label                        Event                                              
 ``cp_fault_35``              Record with code 0x35                                       limits
 ``cp_fault_36``              Record with code 0x36                                       limits
 ``cp_fault_41``              Record with code 0x41                                       limits, e2e, bank
-``cp_fault_42``              Record with code 0x42                                       none yet
+``cp_fault_42``              Record with code 0x42                                       reload
 ``cp_fault_51``              Record with code 0x51                                       alive
 ``cp_ring_priority``         Record of a ring while an enabled ring of lower priority    admission
                              waits with a job published earlier
@@ -408,9 +408,10 @@ Label                        Event                                              
 ``cp_selftest_skip``         ST_SKIP read as nonzero, or FAULT_STATUS with source 19     selftest
 ===========================  ==========================================================  ==========================
 
-``cp_fault_42`` needs an uncorrectable codebook word, and the three self-test
-points need the test ``selftest``. Neither test is in ``dv/tests.txt`` yet, so
-the coverage run reports these four as not hit.
+``cp_fault_42`` needs an uncorrectable codebook word, which ``reload`` makes,
+and the three self-test points need ``selftest``. Both tests joined
+``dv/tests.txt`` after the coverage run above, so these four points were not
+hit in it and have not been counted since.
 
 Known failures
 --------------
