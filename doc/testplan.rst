@@ -125,7 +125,7 @@ e2e         Corrupted CRC, replayed, reordered, wrong data ID and wrong length  
             within 32 cycles. A job on a bank whose load failed is admitted
             before the next load starts
 limits      Every descriptor limit at and one above its value, alignment,       DR2, Kb above N, edge   V pass,       V pass,
-            invalid bank, configuration reject source. A job of one codeword                            S not run     S not run
+            invalid bank, configuration reject source. A job of one codeword                            S pass        S pass
             reports one peak at index 0 with offset 0 and its edge flag
 skip        Gap window 1 with a descriptor SLVERR, a snapshot CRC fault, a job  DR3, counter wrap       V pass,       V pass,
             poisoned while the ring's previous snapshot is in flight, and                               S pass        S pass
@@ -134,7 +134,7 @@ slverr      SLVERR mid-snapshot, DECERR on a descriptor, a record write         
             retried once, retries run out (ring stops, writes nothing more),                            S pass        S pass
             host recovery
 reset       rst_ni and engine reset with a W burst open and reads               DR4, DR5, use case 5    V pass,       V pass,
-            outstanding, then each reset with the block idle, with only reads                           S not run     S not run
+            outstanding, then each reset with the block idle, with only reads                           S fail        S fail
             open and with no transfer open while a job computes, recovery
             with every record once after each, then SLVERR on record k, OKAY
             on k + 1, rst_ni, recovery. The first access after rst_ni waits
@@ -166,13 +166,13 @@ admission   A ring whose host stops consuming does not block the others,        
 fullscale   Samples of -32768 with L x S = 256, a plateau across the codebook   DR12, DR8               V pass,       V pass,
                                                                                                         S pass        S pass
 stray       Under traffic on all four rings: a stray R beat on an idle ID, a    DR4                     V pass,       V pass,
-            stray B response on an idle write ID, six of each, one R beat                               S not run     S not run
+            stray B response on an idle write ID, six of each, one R beat                               S pass        S pass
             between ARVALID and ARREADY, then six of every kind. The fault
             pair within 32 cycles, FAULT_STATUS holds only the stray source,
             FAULT_FIRST names it, every record is right and every job has
             exactly one
-progerr     Ring-position writes to an enabled ring with jobs in flight and to  Registers               V fail,       V fail,
-            a disabled ring that is not idle: pslverr, nothing changed,                                 S not run     S not run
+progerr     Ring-position writes to an enabled ring with jobs in flight and to  Registers               V pass,       V fail,
+            a disabled ring that is not idle: pslverr, nothing changed,                                 S fail        S fail
             PROG_ERROR bit, programming error source and fault pair, records
             and CPL_PROD right. DESC_CONS written in the first cycle after
             the read that shows IDLE is taken, and the rewound job rewrites
@@ -186,8 +186,8 @@ throughput  Cycles per record in steady state and worst latency, at read        
 accuracy    Peak indices and offsets over 2,000 random scenes                   Accuracy                V fail        V fail
 ==========  ==================================================================  ======================  ============  ============
 
-Single and double bit flips through the RAM backdoor (use case 4) are not
-tested, because SECDED is not built yet.
+Bit flips through the RAM backdoor (use case 4) and the self-test are tested
+by ``reload`` and ``selftest`` (see Self-test, SECDED and codebook reload).
 
 Every test of ``dv/tests.txt`` runs on both builds. Sizes that depend on the
 build (slot capacity, the limits of N, Kb, K, L, V and cw_count, the bank
@@ -378,7 +378,7 @@ Label                        Event                                              
 ``cp_fault_35``              Record with code 0x35                                       limits
 ``cp_fault_36``              Record with code 0x36                                       limits
 ``cp_fault_41``              Record with code 0x41                                       limits, e2e, bank
-``cp_fault_42``              Record with code 0x42                                       none yet
+``cp_fault_42``              Record with code 0x42                                       reload
 ``cp_fault_51``              Record with code 0x51                                       alive
 ``cp_ring_priority``         Record of a ring while an enabled ring of lower priority    admission
                              waits with a job published earlier
@@ -392,19 +392,21 @@ Label                        Event                                              
 ``cp_rst_fetching``          rst_ni while fetching                                       reset
 ``cp_rst_computing``         rst_ni while computing                                      reset
 ``cp_rst_writing``           rst_ni while writing records                                reset
-``cp_eng_rst_idle``          Engine reset with the block idle                            reset, alive
+``cp_eng_rst_idle``          Engine reset with the block idle                            reset, alive, progerr
 ``cp_eng_rst_fetching``      Engine reset while fetching                                 reset, classes
-``cp_eng_rst_computing``     Engine reset while computing                                reset, classes, safe
-``cp_eng_rst_writing``       Engine reset while writing records                          reset, progerr
+``cp_eng_rst_computing``     Engine reset while computing                                reset, classes, safe,
+                                                                                         progerr
+``cp_eng_rst_writing``       Engine reset while writing records                          reset
 ``cp_selftest_pass``         ST_PASS read as nonzero                                     selftest
 ``cp_selftest_mismatch``     ST_MISMATCH read as nonzero, or FAULT_STATUS with source    selftest
                              18
 ``cp_selftest_skip``         ST_SKIP read as nonzero, or FAULT_STATUS with source 19     selftest
 ===========================  ==========================================================  ==========================
 
-``cp_fault_42`` needs an uncorrectable codebook word, and the three self-test
-points need the test ``selftest``. Neither test is in ``dv/tests.txt`` yet, so
-the coverage run reports these four as not hit.
+``cp_fault_42`` needs an uncorrectable codebook word, which ``reload`` makes,
+and the three self-test points need ``selftest``. Both tests joined
+``dv/tests.txt`` after the coverage run above, so these four points were not
+hit in it and have not been counted since.
 
 Known failures
 --------------
@@ -417,13 +419,20 @@ target before the latest changes to the QR array, the match engine and the
 AXI read engine were merged. All three seeds miss, so the miss does not come
 from one random draw.
 
-``progerr`` fails on both builds, because the refusal of writes that meet
-running state is not built. PROG_ERROR (0x030) answers ``pslverr``, and no
-refused write raises the programming error source or the fault pair. A
-DESC_CONS write to a disabled ring with an admitted job in flight is taken
-instead of refused. The design's own record-order assertion then fails,
-RING_STATUS.IDLE never returns and the ring's remaining records are lost.
-The self-test registers also answer ``pslverr``, because the self-test is not
-built.
+``progerr`` passes in the small build in Verilator on the RTL that contains the
+self-test and PROG_ERROR. The large-build result and both team simulator
+results are from the RTL before that merge, on which PROG_ERROR (0x030)
+answered ``pslverr``, no refused write raised the programming error source or
+the fault pair, and a DESC_CONS write to a disabled ring with an admitted job
+in flight was taken instead of refused. The design's own record-order
+assertion then failed, RING_STATUS.IDLE never returned and the ring's
+remaining records were lost.
+
+``reset`` fails on both builds in the team simulator, which starts the design
+from a random state. Every check of the testbench passes, but after the first
+engine reset (with a W burst open and reads outstanding) the design's own
+assertions fail in ``hd_secded_dec.sv`` (line 116) and ``hd_qr.sv`` (line
+264), and in the large build also in ``hd_qr_proc.sv`` (line 320). Verilator
+passes the same test.
 
 Failing tests stay in and are listed in ``known_issues.rst``.
