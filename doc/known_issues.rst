@@ -30,22 +30,37 @@ Missed targets
    * - Target
      - Best figure and reason
    * - Accuracy, peak indices in 99% of qualifying scenes
-     - 978 of 1,052 qualifying scenes (93.0%) in the small build and 717 of
-       803 (89.3%) in the large build, over 2,000 scenes at seed 1
-       (``make test``, tests ``accuracy-small`` and ``accuracy-large``). Two
-       attempts were made in hd_qr: the identity rotation now applies only to
-       a zero vectoring input, and the CORDIC carries six fraction bits
-       inside. Most remaining misses are peaks that lie near the midpoint of
-       two codewords, where the two scores differ by far less than 0.5 dB
-       although the peak leads the next candidate peak by more. A
-       floating-point QR of the design's own basis still misses 42 of the 74
-       small-build scenes, so the basis quantization to 17 bits accounts for
-       more than half of the misses and the 20-bit QR cells for the rest.
+     - 972 of 1,028 qualifying scenes (94.6%) in the small build and 662 of 704
+       (94.0%) in the large build at seed 1, and 97.2% and 94.5% at seed 2
+       (``make test``, tests ``accuracy-small`` and ``accuracy-large``). Two attempts were made. The first
+       rounded every requantization in hd_cov, hd_qr, hd_match and hd_peak,
+       ran the QR array at 20 micro-rotations with ten fraction bits and a
+       24-bit gain constant, and took it off its global stall. The second made
+       the floating-point model zero the Q^H row of a column below RANK_FLOOR,
+       as the specification orders, instead of leaving the column out of the
+       QR, and set RANK_FLOOR from the rounding residue of a dependent column
+       (0x20). The miss classes of the numeric section of the
+       microarchitecture (``dv/scripts/hd_classify.py``) show that the rest
+       comes from the 20-bit words of the basis and of the QR array. A column
+       with r_kk near the floor keeps six or seven significant bits, so the
+       scores near a peak move by tenths of a percent, while two codewords at
+       a peak often differ by less. The stage error budget
+       (``dv/scripts/hd_errbudget.py``) expects basis and QR words four bits
+       wider, with 28 micro-rotations, to leave 0.2% (small) and 0.6% (large)
+       misses. The requirements fix the CORDIC word at 20 bits, so this is not
+       done. A floor of 0x400 would also meet the target, but the floor is set
+       from its own purpose and never from an accuracy result.
    * - Accuracy, offsets within 0.05 grid step
-     - 2,849 of 3,041 matched peaks (93.7%) in the small build and 2,913 of
-       3,055 (95.4%) in the large build, same runs. A Givens QR with exact
-       angles and outputs rounded to 20 bits gives the same misses, and 22
-       bits would remove most of them.
+     - 2,818 of 3,026 matched peaks (93.1%) in the small build and 2,656 of
+       2,769 (95.9%) in the large build at seed 1, and 93.9% and 95.6% at
+       seed 2, same runs. The causes are those of the index misses.
+   * - QR timing with room for wires
+     - ``make synth-unit UNIT=hd_qr`` misses 450 MHz by 32 ps with 150 ps of
+       the period held back for wires and clock skew (``syn/hd_doa.sdc``), so
+       it has 118 ps of that room. Two attempts were made (the global stall
+       is gone, and the half-turn stage of the Givens pipelines was dropped).
+       The critical path is one CORDIC micro-rotation, its direction select
+       and a 32-bit add.
 
 Features not built
 ------------------
@@ -56,14 +71,6 @@ Features not built
 
    * - Feature
      - State
-   * - Self-test
-     - The periodic known-answer self-test job, its timer, signature compare
-       and fault sources 18 and 19 are not built. Stream 9 and its registers
-       exist. Design-review finding DR7 has no test yet.
-   * - SECDED
-     - Codebook words carry 32 reserved check bits that are written as zero
-       and never checked, so ECC sources 10 and 11 never fire and the
-       bit-flip backdoor has no test at the top level.
    * - Layout
      - ``make pnr`` (place and route at both corners, equivalence of the
        routed netlists, gate-level simulation from X) has not been run.
@@ -77,29 +84,26 @@ Weaknesses
 
    * - Where
      - Weakness
+   * - Team simulator
+     - ``make test-4state`` runs the top-level tests in the team simulator
+       from a random start state, outside CI. There ``reset`` fails on both
+       builds, although every testbench check passes: design assertions fire
+       in hd_secded_dec, hd_qr and (large build) hd_qr_proc after the first
+       engine reset. Verilator passes the same test. The unit testbenches run
+       in the team simulator by hand only.
    * - Planted faults
-     - Rows M18 and M22 are waived with their reasons in
-       ``dv/mutants/waived.tsv``. M18 is a real fault that only a four-state
-       simulation of ``unit-front`` shows. The equivalence proof of M07 in the
-       large build did not finish within an hour and only the small-build
-       proof runs in CI.
+     - Row M22 is waived with its reason in ``dv/mutants/waived.tsv``. The
+       equivalence proof of M07 in the large build did not finish within an
+       hour and only the small-build proof runs in CI.
    * - Formal proofs
      - The CRC lemma of hd_e2e is proved for one object on one stream to a
        depth of 10 cycles, and the verdict proof (depth 12) assumes it for
        interleaved streams. The CRC cell is proved for 4 to 16 bytes only,
-       which covers the small build. The hd_jobs proofs use free register and
-       descriptor inputs and reach a depth of 20 cycles, which covers only
-       the first jobs of each ring.
-   * - Coverage
-     - Line and branch coverage of the RTL from the small build's top-level
-       tests (``make coverage``) is 97.3% of lines and 93.0% of branches. It is not
-       part of CI, the large build is not measured and the
-       test plan has no cover points yet.
+       which covers the small build. The hd_jobs order proofs are bounded:
+       two wraps of one ring of two entries at a time (30 cycles), and all
+       four rings for 20 cycles. An unbounded proof did not converge.
    * - Timing
-     - Synthesis meets 450 MHz by estimates of 10 ps (small build whole), 43 ps
-       (large build whole) and 0 ps (hd_qr alone) (``make synth``, ``make
-       synth-unit UNIT=hd_qr``). These are pre-layout figures. Hold is not
-       timed.
+     - Synthesis figures are estimates before layout. Hold is not timed.
    * - hd_e2e verdict
      - The verdict comes 7 cycles after an object's last beat, against 5 in the
        architecture's budget, because it waits for the object's landing words.
@@ -108,20 +112,14 @@ Weaknesses
      - hd_cond keeps its staging slot until its last second-pass read, about
        360 cycles per job in the large build against 64 to 128 in the budget.
        Both throughput targets are met with two slots.
-   * - Design checks
-     - The design check warns that reads in hd_e2e, hd_cov, hd_fifo and the
-       RAM wrapper can index past the end of an array. The indices come from
-       fields that never take those values, but a netlist would read any value
-       there.
-   * - AXI read table
-     - An entry is made when an AR is loaded, before its handshake, so a stray
-       R beat on that ID in between would be taken as real. The rule that
-       ``rst_ni`` also resets the fabric path covers the only way such a beat
-       can appear.
-   * - Ring positions
-     - DESC_CONS must only be written while RING_STATUS.IDLE is set. A write
-       with jobs of the ring still in flight leaves CPL_PROD tracking wrong.
-   * - Team simulator
-     - The unit testbenches run in the team simulator by hand only. ``make
-       test`` uses Verilator, and ``make test-poppy`` runs the top-level tests
-       in the team simulator outside CI.
+   * - AXI stray beats
+     - An R beat with a wrong RLAST on an outstanding burst is reported as
+       stray but still delivered to its object, which then fails its checks.
+       A stray B response on a ring whose oldest write has already completed
+       its last W beat cannot be told from the real response and is taken as
+       it. Stray beats are also reported during an engine-reset drain and in
+       the safe state.
+   * - Throughput margin
+     - The small build's throughput has little margin. An intermediate
+       version of the QR array gave 256.11 to 256.16 cycles per record at
+       seeds 1 to 3, and the current one gives 256.000 at seed 1.
