@@ -171,7 +171,7 @@ stray       Under traffic on all four rings: a stray R beat on an idle ID, a    
             pair within 32 cycles, FAULT_STATUS holds only the stray source,
             FAULT_FIRST names it, every record is right and every job has
             exactly one
-progerr     Ring-position writes to an enabled ring with jobs in flight and to  Registers               V pass,       V fail,
+progerr     Ring-position writes to an enabled ring with jobs in flight and to  Registers               V pass,       V pass,
             a disabled ring that is not idle: pslverr, nothing changed,                                 S fail        S fail
             PROG_ERROR bit, programming error source and fault pair, records
             and CPL_PROD right. DESC_CONS written in the first cycle after
@@ -424,9 +424,9 @@ target before the latest changes to the QR array, the match engine and the
 AXI read engine were merged. All three seeds miss, so the miss does not come
 from one random draw.
 
-``progerr`` passes in the small build in Verilator on the RTL that contains the
-self-test and PROG_ERROR. The large-build result and both team simulator
-results are from the RTL before that merge, on which PROG_ERROR (0x030)
+``progerr`` passes on both builds in Verilator on the RTL that contains the
+self-test and PROG_ERROR. The team simulator results are from the RTL before
+that merge, on which PROG_ERROR (0x030)
 answered ``pslverr``, no refused write raised the programming error source or
 the fault pair, and a DESC_CONS write to a disabled ring with an admitted job
 in flight was taken instead of refused. The design's own record-order
