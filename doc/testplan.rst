@@ -181,7 +181,7 @@ progerr     Ring-position writes to an enabled ring with jobs in flight and to  
             one is pending (PROG_ERROR bits 4 to 6), the value checks that
             leave PROG_ERROR clear, and a second ENG_RESET during an engine
             reset
-throughput  Cycles per record in steady state and worst latency, at read        Throughput, latency,    V fail        V pass
+throughput  Cycles per record in steady state and worst latency, at read        Throughput, latency,    V pass        V pass
             latency 100 to 400 with write back-pressure (2,000 jobs)            DR9
 accuracy    Peak indices and offsets over 2,000 random scenes                   Accuracy                V fail        V fail
 ==========  ==================================================================  ======================  ============  ============
@@ -288,17 +288,19 @@ Results
 =======================================  ==============  ==============  ========
 Figure                                   Small           Large           Target
 =======================================  ==============  ==============  ========
-Cycles per record, Verilator             256.157         512.000         256, 512
-Worst latency, last snapshot beat to     1,355           2,649           3,000
+Cycles per record, Verilator             256.000         512.000         256, 512
+Worst latency, last snapshot beat to     1,320           2,649           3,000
 record write (cycles), Verilator
-Qualifying scenes with the model's       1,000 of 1,052  738 of 803      99%
-indices                                  (95.1%)         (91.9%)
-Matched offsets within 0.05 grid step    2,885 of 3,064  2,930 of 3,081  all
-                                         (94.2%)         (95.1%)
+Qualifying scenes with the model's       995 of 1,052    738 of 803      99%
+indices                                  (94.6%)         (91.9%)
+Matched offsets within 0.05 grid step    2,869 of 3,058  2,930 of 3,081  all
+                                         (93.8%)         (95.1%)
 =======================================  ==============  ==============  ========
 
 The figures are from seed 1 with 2,000 jobs or scenes, in Verilator. The
-latency target applies to the large build only.
+small build's figures are from the current RTL, the large build's from the RTL
+before the merge of the self-test. The latency target applies to the large
+build only.
 
 The rate is the slope of a least-squares fit of record completion times
 against record number, over every record after the first four. The random
@@ -418,11 +420,9 @@ Known failures
 
 The accuracy run misses both of its targets on both builds (see Results).
 
-The small build's throughput run gives 256.157 cycles per record at seed 1
-(256.164 at seed 2, 256.112 at seed 3), above the limit of 256.001. It met its
-target before the latest changes to the QR array, the match engine and the
-AXI read engine were merged. All three seeds miss, so the miss does not come
-from one random draw.
+The small build's throughput run gave 256.157 cycles per record (seeds 1 to
+3 all above 256.001) on the RTL between the two latest merges of main, and
+256.000 on the current RTL.
 
 ``progerr`` passes on both builds in Verilator on the RTL that contains the
 self-test and PROG_ERROR. The team simulator results are from the RTL before
