@@ -420,10 +420,6 @@ Known failures
 
 The accuracy run misses both of its targets on both builds (see Results).
 
-The small build's throughput run gave 256.157 cycles per record (seeds 1 to
-3 all above 256.001) on the RTL between the two latest merges of main, and
-256.000 on the current RTL.
-
 ``progerr`` passes on both builds in Verilator on the RTL that contains the
 self-test and PROG_ERROR. The team simulator results are from the RTL before
 that merge, on which PROG_ERROR (0x030)
