@@ -522,6 +522,20 @@ every check, and INVALID otherwise, with the codebook load source raised. A
 job never mixes banks, because its bank is fixed at admission and cannot be
 reloaded while the job holds it.
 
+Every codeword sample (32 bits) is stored with 7 check bits of a (39,32)
+Hsiao SECDED code, written by the load and checked on every read of a job.
+A single-bit error is corrected in the read path, so scores and records are
+unchanged, and is counted with the ECC corrected source. Corrected words are
+not written back, so the same error is corrected and counted on every read of
+that word. A read with a double-bit error in any sample poisons the job that
+made it (code 0x42, no angles) and raises the ECC uncorrectable source. A
+VALID bank becomes INVALID in the same event, so no new job can select it
+until it is reloaded. Jobs already admitted on that bank finish as usual and
+are judged on their own reads only. A LOADING or INVALID bank keeps its
+state, and a load that is already queued stays queued. One read reports at
+most one event, uncorrectable before corrected. Three or more flipped bits in
+one sample can be miscorrected.
+
 Self-test
 ~~~~~~~~~
 

@@ -127,6 +127,15 @@ w`` holds elements ``w * MatchElems`` to ``w * MatchElems + MatchElems - 1``.
 hd_match lowers the in-use count with ``use_dec_o`` when a job that has
 ``bank_held`` leaves it.
 
+A bank word holds its samples in the low bits (sample e in bits ``32e`` to
+``32e + 31``) and their check bits above all the data (bits ``W + 7e`` to
+``W + 7e + 6``, with W the data width of 256 or 128 bits). A read passes the
+RAM and two decoder stages, so ``CbReadLatency`` is 3, and ``rd_uncorr_o`` is
+aligned with the data. The ECC fault pulse with its bank and word address,
+and the bank turning INVALID, follow one cycle later. A large bank is two rows
+of ``fakeram7_256x256`` and ``fakeram_256x64`` macros, a small bank one
+``fakeram_256x128`` and one ``fakeram7_256x32`` (``syn/macros.rst``).
+
 Datapath streams
 ----------------
 
@@ -141,31 +150,32 @@ floor. Rows below the floor are zero. Q^H entries are scaled by 2^17, so a row
 of unit norm has norm 2^17, and r_kk is in the scale of B. Rank and
 ``low_rank`` are valid on the last beat of a job.
 
-Each row processor of hd_qr holds three CORDIC pipelines of 22 stages (phase,
-real Givens and imaginary Givens) rather than two vectoring and three rotation
+Each row processor of hd_qr holds three CORDIC pipelines (phase, real Givens
+and imaginary Givens) rather than two vectoring and three rotation
 pipelines. The boundary element is vectored in the phase and real pipelines,
 and every other element is rotated in the same pipelines by the stored
 direction bits, with the imaginary pipeline following the real one step for
-step, so every complex rotation is still three real CORDIC rotations. Each
-input row occupies ``max(Kb + N, 24)`` cycles, which gives one basis every 384
-cycles in the large build and every 192 in the small build. A vectoring applies
-the identity rotation only when both of its input parts are zero, and the
-floor acts on r_kk alone. A
-processor stalls only when its shadow row is still full at a job's last row,
-together with the processors upstream of it. The token carries the rank (columns whose
+step, so every complex rotation is still three real CORDIC rotations. The
+written-back entry is forwarded to the next row, so each input row occupies
+``max(Kb + N, 24)`` cycles, which gives one basis every 384 cycles in the
+large build and every 192 in the small build. A vectoring applies the identity
+rotation only when both of its input parts are zero, and the floor acts on
+r_kk alone. The pipelines have no enable. The finished rows of a job go into
+one of two shadow banks, and a job's last basis row enters only when a bank
+is free for it, so no processor ever waits for hd_match. The token carries the rank (columns whose
 r_kk is at least the floor and at least the rank fraction of the largest r_jj)
 and ``low_rank`` (rank below Kb).
 
-hd_match emits one score per codeword 0 to ``cw_count - 1`` in order. Each
-accumulator ``q_k^H a`` is rounded at bit 12 and saturated to 24 bits, then
-``floor(re^2 / 2^12) + floor(im^2 / 2^12)`` is summed over the valid rows and
-saturated to ``2^32 - 1``. A score is therefore close to the sum of
+hd_match emits one score per codeword 0 to ``cw_count - 1`` in order. The
+square of each accumulator ``q_k^H a`` is formed as the numeric precision
+section below gives, summed over the valid rows and saturated to
+``2^32 - 1``. A score is therefore close to the sum of
 ``|q_k^H a|^2 / 2^36``, and a source 40 dB below a full-scale one still scores
 about 4 x 10^5.
 
 hd_peak reports up to ``num_angles`` peaks ordered by score, highest first,
 the lower index first on a tie. A job of rank zero reports none. The offset
-magnitude is truncated to Q0.15, and the offset is positive when ``s[i+1]`` is
+magnitude is rounded to Q0.15 from a 16-bit quotient, and the offset is positive when ``s[i+1]`` is
 larger than ``s[i-1]``.
 
 Safety interfaces
