@@ -25,10 +25,15 @@ the plusargs. The list of tests and builds is ``dv/tests.txt``.
 
 With ``COVERAGE=1`` the Verilator build adds line, branch and user coverage,
 is placed in ``build/cov/BUILD`` and writes one coverage file per test and
-seed. ``dv/coverage.sh`` runs every small-build test of ``dv/tests.txt`` once
-in that mode, merges the files and prints line and branch coverage of the
-files under ``rtl/`` per unit and in total. It exits with a non-zero status
-when either total is below 90%.
+seed. ``make test`` runs the top-level tests in that build, except the
+measurement tests (``throughput``, ``throughput_st`` and ``accuracy``), which
+run in the plain build. ``dv/coverage.sh`` (``make coverage``) merges the files
+of each build, runs any test whose file is missing or older than the sources,
+prints line and branch coverage of the files under ``rtl/`` per unit and in
+total, and lists every cover point with its hit count. It fails when either
+total of either build is below 90%, when a cover point is not hit, and on a
+missing file, a failed test or a line it cannot parse. The points left out
+are listed with their reasons in ``dv/coverage_waivers.txt``.
 
 The testbench is lint clean under ``verilator --lint-only -Wall --timing`` with
 the file list of either build and ``--top-module tb``. The waivers at the top
@@ -268,10 +273,8 @@ the RTL with the self-test, the SECDED code and the ECC registers.
 =============  ==============  ==============  ==========================================================
 Test           Small           Large           Result
 =============  ==============  ==============  ==========================================================
-reload         V pass          V fail          The record of the job poisoned with 0x42 had the
-                                               low-rank status bit set. The RTL now clears it, and
-                                               the small build passes. The large build was not run
-                                               again with that change
+reload         V pass          V pass          The record of the job poisoned with 0x42 had the
+                                               low-rank status bit set until the RTL cleared it
 selftest       V pass          V pass          Signature 5645D409 (small) and 5E987624 (large)
 throughput_st  V pass          V pass          256.0822 and 512.5431 cycles per record with the
                                                self-test on, against limits of 258.56 and 517.12.
@@ -287,16 +290,14 @@ Figure                                   Small           Large           Target
 Cycles per record, Verilator             256.000         512.000         256, 512
 Worst latency, last snapshot beat to     1,320           2,649           3,000
 record write (cycles), Verilator
-Qualifying scenes with the model's       995 of 1,052    738 of 803      99%
-indices                                  (94.6%)         (91.9%)
-Matched offsets within 0.05 grid step    2,869 of 3,058  2,930 of 3,081  all
-                                         (93.8%)         (95.1%)
+Qualifying scenes with the model's       972 of 1,028    662 of 704      99%
+indices                                  (94.6%)         (94.0%)
+Matched offsets within 0.05 grid step    2,818 of 3,026  2,656 of 2,769  all
+                                         (93.1%)         (95.9%)
 =======================================  ==============  ==============  ========
 
-The figures are from seed 1 with 2,000 jobs or scenes, in Verilator. The
-small build's figures are from the current RTL, the large build's from the RTL
-before the merge of the self-test. The latency target applies to the large
-build only.
+The figures are from seed 1 with 2,000 jobs or scenes, in Verilator, on the
+current RTL. The latency target applies to the large build only.
 
 The rate is the slope of a least-squares fit of record completion times
 against record number, over every record after the first four. The random
@@ -308,27 +309,9 @@ rate above the target plus 0.001 (two cycles over 2,000 jobs) fails.
 Coverage
 --------
 
-``dv/coverage.sh`` (``make coverage``) gave these figures for the small build. Every point is
-counted once over all instances of its module. The cover points of the test
-plan are listed below.
-
-========  ======================  ======================
-Unit      Lines                   Branches
-========  ======================  ======================
-alive     45 of 45 (100.0%)       11 of 12 (91.7%)
-axi       252 of 253 (99.6%)      57 of 58 (98.3%)
-cb        46 of 46 (100.0%)       17 of 18 (94.4%)
-common    110 of 134 (82.1%)      32 of 38 (84.2%)
-cond      221 of 222 (99.5%)      68 of 70 (97.1%)
-cov       245 of 276 (88.8%)      48 of 50 (96.0%)
-e2e       293 of 297 (98.7%)      75 of 78 (96.2%)
-jobs      729 of 741 (98.4%)      125 of 132 (94.7%)
-match     207 of 210 (98.6%)      40 of 42 (95.2%)
-peak      248 of 250 (99.2%)      61 of 66 (92.4%)
-qr        370 of 373 (99.2%)      91 of 108 (84.3%)
-safety    197 of 199 (99.0%)      39 of 42 (92.9%)
-Total     2963 of 3046 (97.3%)    664 of 714 (93.0%)
-========  ======================  ======================
+The line and branch figures of both builds are in the README's results,
+from ``make coverage``. They count the top-level tests of ``dv/tests.txt``
+at seed 1 without the measurement tests, and leave out the unit tests.
 
 
 Cover points
