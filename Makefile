@@ -9,7 +9,8 @@ LINT_CFG := rtl/lint.vlt
 include tools/tools.mk
 include tools/synth.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test elab model mutants formal coverage clean
+.PHONY: all ci lint lint-verilator lint-slang test elab model mutants formal coverage accuracy \
+	accuracy-small accuracy-large clean
 
 all: ci
 
@@ -38,6 +39,14 @@ mutants:
 
 formal:
 	bash formal/run.sh
+
+# the accuracy runs alone at any seed (make -k accuracy SEED=2)
+SEED ?= 1
+
+accuracy: accuracy-small accuracy-large
+
+accuracy-small accuracy-large:
+	SEED=$(SEED) bash dv/run.sh accuracy $(@:accuracy-%=%)
 
 coverage:
 	bash dv/coverage.sh
