@@ -268,10 +268,8 @@ the RTL with the self-test, the SECDED code and the ECC registers.
 =============  ==============  ==============  ==========================================================
 Test           Small           Large           Result
 =============  ==============  ==============  ==========================================================
-reload         V pass          V fail          The record of the job poisoned with 0x42 had the
-                                               low-rank status bit set. The RTL now clears it, and
-                                               the small build passes. The large build was not run
-                                               again with that change
+reload         V pass          V pass          Passes since the RTL clears the low-rank status bit
+                                               of a record with a fault code (it was set for 0x42)
 selftest       V pass          V pass          Signature 5645D409 (small) and 5E987624 (large)
 throughput_st  V pass          V pass          256.0822 and 512.5431 cycles per record with the
                                                self-test on, against limits of 258.56 and 517.12.
