@@ -40,10 +40,10 @@ task automatic check_reset_values();
     reg_check(ring_reg(r, OffRecCounter), 32'h0, 32'hFFFF, "REC_COUNTER");
     reg_check(ring_reg(r, OffRingStatus), 32'h4, 32'hF7, "RING_STATUS");
   end
-  reg_check(RegFaultStatus, 32'h0, 32'hF_FFFF, "FAULT_STATUS");
-  reg_check(RegFaultEnable, 32'hF_FFFF, 32'hF_FFFF, "FAULT_ENABLE");
+  reg_check(RegFaultStatus, 32'h0, 32'h1F_FFFF, "FAULT_STATUS");
+  reg_check(RegFaultEnable, 32'h1F_FFFF, 32'h1F_FFFF, "FAULT_ENABLE");
   reg_check(RegFaultClass0, 32'h5545_5555, '1, "FAULT_CLASS0");
-  reg_check(RegFaultClass1, 32'h55, 32'hFF, "FAULT_CLASS1");
+  reg_check(RegFaultClass1, 32'h155, 32'h3FF, "FAULT_CLASS1");
   reg_check(RegFaultFirst, 32'h0, 32'h8000_0F1F, "FAULT_FIRST");
   reg_check(RegIrqStatus, 32'h0, 32'h10F, "IRQ_STATUS");
   reg_check(RegIrqEnable, 32'h0, 32'h10F, "IRQ_ENABLE");
@@ -160,8 +160,8 @@ task automatic check_access_rules();
   reg_write(stream_reg(3, OffStreamCtrl), 32'h101);
 
   // write one to clear on an empty status
-  reg_write(RegFaultStatus, 32'hF_FFFF);
-  reg_check(RegFaultStatus, 32'h0, 32'hF_FFFF, "FAULT_STATUS");
+  reg_write(RegFaultStatus, 32'h1F_FFFF);
+  reg_check(RegFaultStatus, 32'h0, 32'h1F_FFFF, "FAULT_STATUS");
   reg_write(RegCalBase + 12'h4, 32'h0000_4000);
 endtask
 
@@ -191,7 +191,7 @@ task automatic test_smoke();
   wait_records(200_000);
   check_rings_done();
   reg_check(RegStatus, 32'h9, 32'hF, "STATUS after the job");
-  reg_check(RegFaultStatus, 32'h0, 32'hF_FFFF, "FAULT_STATUS after the job");
+  reg_check(RegFaultStatus, 32'h0, 32'h1F_FFFF, "FAULT_STATUS after the job");
   reg_check(RegIrqStatus, 32'h1, 32'h10F, "IRQ_STATUS after the job");
 endtask
 
@@ -206,7 +206,7 @@ task automatic test_frame();
   for (int j = 0; j < jobs; j++) submit_scene($urandom_range(3));
   wait_records(20_000 + jobs * 4000);
   check_rings_done();
-  reg_check(RegFaultStatus, 32'h0, 32'hF_FFFF, "FAULT_STATUS after the frame");
+  reg_check(RegFaultStatus, 32'h0, 32'h1F_FFFF, "FAULT_STATUS after the frame");
   reg_check(RegStatus, 32'h9, 32'hF, "STATUS after the frame");
   if (fault_pair != FaultPairIdle) fail("fault pair not idle after the frame");
 endtask
@@ -961,13 +961,13 @@ task automatic set_class(int source, int class_level);
               32'h5545_5555 & ~(32'h3 << (2 * source)) | (32'(class_level) << (2 * source)));
   end else begin
     reg_write(RegFaultClass1,
-              32'h55 & ~(32'h3 << (2 * (source - 16))) | (32'(class_level) << (2 * (source - 16))));
+              32'h155 & ~(32'h3 << (2 * (source - 16))) | (32'(class_level) << (2 * (source - 16))));
   end
 endtask
 
 task automatic restore_classes();
   reg_write(RegFaultClass0, 32'h5545_5555);
-  reg_write(RegFaultClass1, 32'h55);
+  reg_write(RegFaultClass1, 32'h155);
 endtask
 
 task automatic trigger_source(int source, output logic [15:0] index);
