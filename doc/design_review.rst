@@ -52,7 +52,9 @@ First review
      - ``rst_ni`` must reset the AXI fabric path too. The engine reset drains
        open bursts and outstanding responses first. Stray beats are dropped
        and reported.
-     - ``reset`` (each reset in mid-traffic), ``e2e`` and ``unit-axi`` stray beats
+     - ``reset`` (each reset in mid-traffic), ``stray`` (stray R and B beats
+       under traffic on both builds, also between ARVALID and ARREADY) and
+       ``unit-axi``
    * - DR5
      - Resuming after the last valid record lost record k when k got SLVERR,
        k + 1 landed, and a reset came before the retry of k.
@@ -75,7 +77,8 @@ First review
      - medium
      - The self-test waits for a VALID bank with no load queued, a load waits
        for a self-test in flight, and a poisoned self-test counts as skipped.
-     - No test yet: the self-test is not built
+     - ``selftest`` (the timer expiring during a reload of the self-test's
+       bank: no mismatch, the self-test stays pending, the rings run on)
    * - DR8
      - A plateau of width 3 or 4 gave 0/0 at its centre and the divider
        returned +0.5.
@@ -153,8 +156,9 @@ Second review
        lower-priority ring.
      - medium
      - Arbitration only among candidates that meet all their conditions.
-     - ``admission`` (a full completion ring beside running rings). The
-       self-test half has no test until the self-test exists
+     - ``admission`` (a full completion ring beside running rings) and
+       ``selftest`` (a pending self-test on an INVALID bank beside running
+       rings)
    * - R5
      - A relative rank test zeroed the Q^H row of a weak but real source, and
        the source vanished from the scores.
