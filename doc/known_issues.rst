@@ -60,7 +60,9 @@ Missed targets
        it has 118 ps of that room. Two attempts were made (the global stall
        is gone, and the half-turn stage of the Givens pipelines was dropped).
        The critical path is one CORDIC micro-rotation, its direction select
-       and a 32-bit add.
+       and a 32-bit add. The large build whole misses by 24 ps with the same
+       room (``make synth``), on a path from the ``alive_strobe_i`` port into
+       hd_alive. Every other unit and the small build whole meet it.
 
 Features not built
 ------------------
@@ -103,7 +105,10 @@ Weaknesses
        two wraps of one ring of two entries at a time (30 cycles), and all
        four rings for 20 cycles. An unbounded proof did not converge.
    * - Timing
-     - Synthesis figures are estimates before layout. Hold is not timed.
+     - Synthesis figures are estimates before layout. Hold is not timed. The
+       unit figures with 150 ps held back are 0 to 17 ps for hd_jobs, hd_e2e,
+       hd_cov, hd_peak, hd_cond, hd_axi and hd_match, so layout may still
+       miss in those units.
    * - hd_e2e verdict
      - The verdict comes 7 cycles after an object's last beat, against 5 in the
        architecture's budget, because it waits for the object's landing words.
