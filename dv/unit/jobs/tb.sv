@@ -288,7 +288,7 @@ module tb;
     t.cw_count = 9'(d.cw_count);
     t.thr_frac = d.thr_frac;
     t.rank_frac = 16'h0100;
-    t.rank_floor = 20'h00040;
+    t.rank_floor = 20'h00020;
     expect_job[ring].push_back(t);
     if (f == 0) begin
       c.tag.stream = 4'(4 + ring);
@@ -711,7 +711,7 @@ module tb;
     t.cw_count = 9'(d.cw_count);
     t.thr_frac = d.thr_frac;
     t.rank_frac = 16'h0100;
-    t.rank_floor = 20'h00040;
+    t.rank_floor = 20'h00020;
     expect_st_job.push_back(t);
     if (f == 0) begin
       c.tag.stream = StreamSelfTest;
