@@ -51,10 +51,16 @@ that it reads or writes carries a data ID, a sequence counter and a CRC-32.
   every codeword of a bank by its squared projected norm, and a peak search
   with plateau, threshold, top-K and quadratic interpolation rules.
 - Codebook banks that load only from objects that pass every check and are
-  never reloaded under a job that uses them.
+  never reloaded under a job that uses them, with a (39,32) SECDED code on
+  every sample: single-bit errors corrected and counted, double-bit errors
+  poisoning the job and invalidating the bank.
 - Safety unit with per-source enables, classes and sticky status, a dual-rail
   fault pair, safe state, stage watchdogs, alive monitoring of four sources
   and the engine's own alive counter.
+- A periodic known-answer self-test job with a CRC-32 signature of its scores
+  and peaks, run through the whole datapath ahead of the rings.
+- Stray AXI R and B beats dropped and reported, and register writes that meet
+  running state refused and reported, so that no write corrupts the block.
 
 The specification is `doc/interface.rst`, the contracts between units are in
 `doc/microarchitecture.rst`, and the design review is `doc/design_review.rst`.
@@ -64,39 +70,43 @@ Software includes `sw/hd_doa_regs.h`.
 
 ```
 make lint       # Verilator -Wall and slang on both builds
-make elab       # design check of both builds: no latch, loop, undriven or multiply driven net
+make elab       # design check of both builds: no latch, loop, undriven or multiply driven net, no read past an array's end
 make formal     # SymbiYosys proofs of slot, bank, CRC and record-order rules (small build)
 make mutants    # the planted-fault table, each fault applied to a copy and run against its test
 make test       # unit and top-level tests, closing with "N passed, N failed"
-make coverage   # line and branch coverage of the RTL over the small build's tests (not in CI)
+make coverage   # line, branch and cover-point coverage of both builds from the top-level tests
+make test-4state # the top-level tests in the team simulator from a random start state (not in CI)
 make model      # Rumur models of the read path and the checker pipeline (not in CI)
-make synth      # synthesis of both builds at 450 MHz (not in CI)
+make synth      # synthesis of both builds at 450 MHz (not in CI); make synth-unit UNIT=name for one unit
 ```
 
 CI runs `bash .ci/run`, which installs NumPy and SciPy when they are missing
-and runs `make ci` (lint, elab, formal, mutants and test). The tools used for
-each step and their versions are listed in `tools/README.rst`.
+and runs `make ci` (lint, elab, formal, mutants, test and coverage). The tools
+used for each step and their versions are listed in `tools/README.rst`.
 
 ## Measured results
 
-Figures from seed 1 on this repository, each with the make target that
-measured it. Tests are run in Verilator. The targets are those of the
-requirements.
+Figures from this repository, each with the make target that measured it.
+Tests are run in Verilator at seed 1 unless the row says otherwise. The
+targets are those of the requirements.
 
 | Figure | Target | Small build | Large build | Make target |
 |---|---|---|---|---|
 | Cycles per record, 2,000 jobs, reads of 100 to 400 cycles, write back-pressure | 256 small, 512 large | 256.000 | 512.000 | `make test` (`throughput`) |
-| Worst latency, last snapshot beat to last record beat (cycles) | 3,000 (large) | 1,306 | 2,653 | `make test` (`throughput`) |
-| Qualifying scenes with the model's peak indices, 2,000 scenes | 99% | 93.0% (missed) | 89.3% (missed) | `make test` (`accuracy`) |
-| Matched offsets within 0.05 grid step | all | 93.7% (missed) | 95.4% (missed) | `make test` (`accuracy`) |
-| Cycles from the offending beat to the fault pair, worst of 17 injected faults | 32 | 10 | 10 | `make test` (`e2e`, `slverr`, `classes`) |
+| Worst latency, last snapshot beat to last record beat (cycles) | 3,000 (large) | 1,320 | 2,662 | `make test` (`throughput`) |
+| Cycles per record with the self-test every 1 ms (450,000 cycles) | within 1% of the above | 256.082 (+0.03%) | 512.543 (+0.11%) | `make test` (`throughput_st`) |
+| Qualifying scenes with the model's peak indices, 2,000 scenes, seed 1 | 99% | 94.6% (missed) | 94.0% (missed) | `make test` (`accuracy`) |
+| The same at seed 2, on which no setting was chosen | 99% | 97.2% (missed) | 94.5% (missed) | `make -k accuracy SEED=2` |
+| Matched offsets within 0.05 grid step, seed 1 / seed 2 | all | 93.1% / 93.9% (missed) | 95.9% / 95.6% (missed) | `make test`, `make -k accuracy SEED=2` |
+| Cycles from the offending beat to the fault pair, worst of 22 measured faults | 32 | 10 | 10 | `make test` (`e2e`, `stray`) |
 | QR initiation interval (cycles per basis) | 256 small, 512 large | 192 | 384 | `make test` (`unit-qr`) |
-| Line and branch coverage of the RTL (small build) | 90% | 97.3% lines, 93.0% branches | not measured | `make coverage` |
-| Formal proofs (small build) | all pass | 17 of 17 tasks | | `make formal` |
-| Planted faults | all caught, at most 2 waived | 24 killed, 4 proved equivalent, 2 waived | | `make mutants` |
-| Setup slack at 450 MHz, synthesis estimate before layout | 0 or more | +10 ps | +43 ps | `make synth` |
+| Line and branch coverage of the RTL, top-level tests | 90% each | 97.9% lines, 94.7% branches | 98.0% lines, 95.2% branches | `make coverage` |
+| Cover points of the test plan hit | all | 41 of 41 in each build | | `make coverage` |
+| Formal proofs (small build) | all pass | 21 of 21 proof tasks, and the wrap witness fails as it must | | `make formal` |
+| Planted faults | all caught, at most 2 waived | 29 killed, 4 proved equivalent, 1 waived (34 rows) | | `make mutants` |
+| Setup slack at 450 MHz with 150 ps held back for wires, synthesis estimate | 0 or more | +4 | -24 (missed; `hd_qr` alone -32, `make synth-unit`) | `make synth` |
 
-The accuracy targets are missed, and `accuracy` fails on both builds. Its
-reasons and every other open point are listed in `doc/known_issues.rst`. The
-self-test and the SECDED code are not built yet, and the layout (`make pnr`)
-has not been run.
+The accuracy targets are missed, and `accuracy` fails on both builds. The
+miss is classified in the numeric precision section of
+`doc/microarchitecture.rst`, and it and every other open point are listed in
+`doc/known_issues.rst`. The layout (`make pnr`) has not been run.
