@@ -288,7 +288,7 @@ Results
 Figure                                   Small           Large           Target
 =======================================  ==============  ==============  ========
 Cycles per record, Verilator             256.000         512.000         256, 512
-Worst latency, last snapshot beat to     1,320           2,649           3,000
+Worst latency, last snapshot beat to     1,320           2,662           3,000
 record write (cycles), Verilator
 Qualifying scenes with the model's       972 of 1,028    662 of 704      99%
 indices                                  (94.6%)         (94.0%)
