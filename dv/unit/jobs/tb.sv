@@ -260,20 +260,8 @@ module tb;
     return d;
   endfunction
 
-  // place one descriptor and predict its token and snapshot read
-  task automatic place(int unsigned ring, int unsigned index, hd_desc_t d, hd_e2e_kind_e kind,
-                       bit poisoned = 1'b0);
-    logic [39:0] addr = DescBase0 + 40'h100_0000 * ring + 64 * (index % (1 << ring_size_log2[ring]));
-    hd_job_t t = '0;
-    hd_rd_cmd_t c = '0;
-    logic [7:0] f = expect_fault(d, kind, poisoned);
-    int unsigned exp_len = 4 * d.num_virt * d.num_snap;
-    desc_mem[addr] = d;
-    kind_mem[addr] = kind;
-    t.ring = 2'(ring);
-    t.ring_idx = 16'(index);
-    t.fault = f;
-    t.tag = d.tag;
+  // token fields that follow from the descriptor and the register defaults
+  function automatic void expect_fields(ref hd_job_t t, input hd_desc_t d, input logic [7:0] f);
     t.num_ch = 5'(d.num_ch);
     t.num_basis = 4'(d.num_basis);
     t.num_angles = 3'(d.num_angles);
@@ -289,6 +277,23 @@ module tb;
     t.thr_frac = d.thr_frac;
     t.rank_frac = 16'h0100;
     t.rank_floor = 20'h00020;
+  endfunction
+
+  // place one descriptor and predict its token and snapshot read
+  task automatic place(int unsigned ring, int unsigned index, hd_desc_t d, hd_e2e_kind_e kind,
+                       bit poisoned = 1'b0);
+    logic [39:0] addr = DescBase0 + 40'h100_0000 * ring + 64 * (index % (1 << ring_size_log2[ring]));
+    hd_job_t t = '0;
+    hd_rd_cmd_t c = '0;
+    logic [7:0] f = expect_fault(d, kind, poisoned);
+    int unsigned exp_len = 4 * d.num_virt * d.num_snap;
+    desc_mem[addr] = d;
+    kind_mem[addr] = kind;
+    t.ring = 2'(ring);
+    t.ring_idx = 16'(index);
+    t.fault = f;
+    t.tag = d.tag;
+    expect_fields(t, d, f);
     expect_job[ring].push_back(t);
     if (f == 0) begin
       c.tag.stream = 4'(4 + ring);
@@ -697,21 +702,7 @@ module tb;
     if (f == 8'h41) f = 8'h00;
     t.self_test = 1'b1;
     t.fault = f;
-    t.num_ch = 5'(d.num_ch);
-    t.num_basis = 4'(d.num_basis);
-    t.num_angles = 3'(d.num_angles);
-    t.num_sub = 6'(d.num_sub);
-    t.num_snap = 7'(d.num_snap);
-    t.num_virt = 6'(d.num_virt);
-    t.bank = 2'(d.bank);
-    t.bank_held = f == 0;
-    t.cal_set = d.flags[0];
-    t.cal_held = f == 0;
-    t.fb_en = d.flags[1];
-    t.cw_count = 9'(d.cw_count);
-    t.thr_frac = d.thr_frac;
-    t.rank_frac = 16'h0100;
-    t.rank_floor = 20'h00020;
+    expect_fields(t, d, f);
     expect_st_job.push_back(t);
     if (f == 0) begin
       c.tag.stream = StreamSelfTest;
