@@ -245,14 +245,16 @@ specified rule.
 Classification of misses
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The accuracy runs at seed 1 (``bash dv/run.sh accuracy small`` and
-``large``) give the figures below.
+The accuracy runs at seed 1 (``make test``, tests ``accuracy-small`` and
+``accuracy-large``), with RANK_FLOOR at its reset value 0x20 and the model
+zeroing the row of a column below the floor as the specification orders,
+give the figures below.
 
 =====  ==========================  ===========================
 Build  Peak indices match          Offsets within 0.05 step
 =====  ==========================  ===========================
-Small  995 of 1,052 (94.6%)        2,869 of 3,058 (93.8%)
-Large  729 of 803 (90.8%)          2,930 of 3,068 (95.5%)
+Small  972 of 1,028 (94.6%)        2,818 of 3,026 (93.1%)
+Large  662 of 704 (94.0%)          2,656 of 2,769 (95.9%)
 =====  ==========================  ===========================
 
 Every miss of these runs is assigned to one class by::
@@ -262,32 +264,29 @@ Every miss of these runs is assigned to one class by::
        --scenes build/verif/small/scenes_accuracy_2000.txt
 
 and likewise for the large build. An index miss takes the first class that
-applies, in the order of the table.
+applies, in the order of the table. The last two columns count the misses
+that recur with only the basis or only the QR quantized.
 
-=========================================================  =====  =====
-Class                                                      Small  Large
-=========================================================  =====  =====
-(a) Column kept on one side and dropped on the other       6      38
-(f) Same columns kept, a dropped one ahead of a kept one   2      4
+=========================================================  =====  =====  =============  =============
+Class                                                      Small  Large  Basis alone    QR alone
+=========================================================  =====  =====  =============  =============
+(a) Column kept on one side and dropped on the other       0      3      0 / 1          0 / 1
+(f) Same columns kept, a dropped one ahead of a kept one   0      0
 (c) Top-K or threshold decision flips                      0      0
-(b) Peak moves by up to two codewords                      49     31
-(e) Other                                                  0      1
-Index misses                                               57     74
-(d) Offset beyond 0.05 step at a matching index            189    138
-=========================================================  =====  =====
+(b) Peak moves by up to two codewords                      55     39     23 / 16        13 / 16
+(e) Other (small scene 868)                                1      0      1 / 0          1 / 0
+Index misses                                               56     42
+(d) Offset beyond 0.05 step at a matching index            208    113    112 / 59       101 / 66
+=========================================================  =====  =====  =============  =============
 
-In class (b) the model's score difference between its peak codeword and the
-one the design reports is below the sum of the design's score errors at the
-two. Of the class (a) misses, 4 (small) and 33 (large) occur in floating
-point with the array's rule as well, so they come from the floor rule and not
-from quantization, like class (f). In the class (e) scene (large 1929) a weak
-fourth peak at codeword 26, whose shape depends on a column with r_kk of 71,
-disappears. The design's scores there are 3.1% below the model's and form no
-local maximum, and another codeword takes the place. The classifier also
-reruns every miss with one stage quantized alone. With only the basis
-rounded, 24 of the 49 small and 10 of the 31 large class (b) misses recur,
-and with only the QR quantized 13 and 11. hd_match and hd_peak alone cause
-none.
+hd_cond, hd_match and hd_peak alone cause no miss. The qualifying scenes that
+keep a column with r_kk below four times the floor (414 of 1,028 small, 506
+of 704 large) hold 41 of the 56 small and 38 of the 42 large index misses.
+
+Before the model followed the specified rule, with RANK_FLOOR at 0x40, the
+same runs missed 57 of 1,052 small and 74 of 803 large scenes. In the large
+build 37 of those 74 came from the model's floor rule alone, which left a
+column below the floor out of the QR instead of zeroing its row.
 
 A floating-point QR of the model's basis gives an r_kk between 0x20 and 0x80
 in 113 of the first 400 small scenes and 203 of the first 400 large ones. The
@@ -297,16 +296,16 @@ column with r_kk near 0x40 carries six or seven significant bits through the
 20-bit words, so its direction is known to about 1%. The scores near a peak
 then move by more than 0.1% against one neighbour in twenty (the p95 error
 below), while one model peak in nine has its two highest codewords within
-0.1% of each other. The qualifying scenes that keep a column with r_kk below 0x100 (561 of
-1,052 small, 613 of 803 large) hold 49 of the 57 small and 62 of the 74 large
-index misses. In the large build the floor rule of the model accounts for 37
-of the 74 index misses.
+0.1% of each other.
 
 Stage error budget
 ~~~~~~~~~~~~~~~~~~
 
-Each row quantizes one stage as listed and runs the rest in floating point
-with the array's floor rule at RANK_FLOOR 0x40. The score error is the error
+The budget was measured before RANK_FLOOR moved to 0x20 and before the model
+took the specified floor rule, on the scene files of those runs, so "the
+model" below is the old one and "masked" the one now in use. Each row
+quantizes one stage as listed and runs the rest in floating point with the
+array's floor rule at RANK_FLOOR 0x40. The score error is the error
 of the rise and fall of each model peak (its score minus that of a neighbour)
 in parts per million of the peak score. A scale common to all scores moves no
 peak, so it is not counted. Misses are counted against the model as the
