@@ -480,4 +480,16 @@ package hd_pkg;
   localparam logic [1:0] AxiRespSlvErr = 2'b10;
   localparam logic [1:0] AxiRespDecErr = 2'b11;
 
+  // register count that saturates, a clear in the same cycle counts the new events after it
+  localparam int unsigned RegCountW = 32;
+
+  function automatic logic [RegCountW-1:0] count_next(logic [RegCountW-1:0] count, logic clear,
+                                                      logic [1:0] add);
+    logic [RegCountW:0] sum;
+    sum = {1'b0, count} + (RegCountW + 1)'(add);
+    if (clear) return RegCountW'(add);
+    else if (sum[RegCountW]) return '1;
+    else return sum[RegCountW-1:0];
+  endfunction
+
 endpackage

@@ -57,7 +57,6 @@ module hd_safety
   localparam int unsigned NumE2eSrc = 5;
   localparam int unsigned WinW = 24;
   localparam int unsigned PeriodW = 24;
-  localparam int unsigned EccCountW = 32;
 
   // register fields
   localparam int unsigned FirstStreamLsb = 8;
@@ -114,8 +113,8 @@ module hd_safety
   logic [PeriodW-1:0] own_period_q;
   hd_alive_cfg_t [NumAlive-1:0] alive_cfg_q;
   logic [NumAlive-1:0][AliveKinds-1:0] alive_status_q;
-  logic [EccCountW-1:0] ecc_corr_q;
-  logic [EccCountW-1:0] ecc_uncorr_q;
+  logic [RegCountW-1:0] ecc_corr_q;
+  logic [RegCountW-1:0] ecc_uncorr_q;
   logic ecc_last_valid_q;
   logic ecc_last_uncorr_q;
   logic [1:0] ecc_last_bank_q;
@@ -308,13 +307,6 @@ module hd_safety
   end
 
   // codebook ECC counts, raw events whatever the enables hold
-  function automatic logic [EccCountW-1:0] ecc_count_next(logic [EccCountW-1:0] count,
-                                                          logic clear, logic event_in);
-    if (clear) return EccCountW'(event_in);
-    else if (event_in && (count != '1)) return count + 1'b1;
-    else return count;
-  endfunction
-
   logic ecc_corr_clear;
   logic ecc_uncorr_clear;
 
@@ -330,8 +322,8 @@ module hd_safety
       ecc_last_bank_q   <= '0;
       ecc_last_addr_q   <= '0;
     end else begin
-      ecc_corr_q   <= ecc_count_next(ecc_corr_q, ecc_corr_clear, cb_fault_i.ecc_corr);
-      ecc_uncorr_q <= ecc_count_next(ecc_uncorr_q, ecc_uncorr_clear, cb_fault_i.ecc_uncorr);
+      ecc_corr_q   <= count_next(ecc_corr_q, ecc_corr_clear, 2'(cb_fault_i.ecc_corr));
+      ecc_uncorr_q <= count_next(ecc_uncorr_q, ecc_uncorr_clear, 2'(cb_fault_i.ecc_uncorr));
       if (cb_fault_i.ecc_corr || cb_fault_i.ecc_uncorr) begin
         ecc_last_valid_q  <= 1'b1;
         ecc_last_uncorr_q <= cb_fault_i.ecc_uncorr;

@@ -44,7 +44,6 @@ module hd_safety_st
     output logic skip_o
 );
 
-  localparam int unsigned CountW = 32;
   localparam int unsigned WordW = 32;
   localparam int unsigned SigWords = 10;
   localparam int unsigned SigFirstBit = 64;
@@ -66,15 +65,6 @@ module hd_safety_st
     OutcomeSkip     = 2'd3
   } outcome_e;
 
-  function automatic logic [CountW-1:0] count_next(logic [CountW-1:0] count, logic clear,
-                                                   logic [1:0] add);
-    logic [CountW:0] sum;
-    sum = {1'b0, count} + (CountW + 1)'(add);
-    if (clear) return CountW'(add);
-    else if (sum[CountW]) return '1;
-    else return sum[CountW-1:0];
-  endfunction
-
   // setup and timer registers
   logic enable_q;
   logic [31:0] interval_q;
@@ -93,10 +83,10 @@ module hd_safety_st
   logic [31:0] last_sig_q;
   outcome_e outcome_q;
   logic [7:0] skip_fault_q;
-  logic [CountW-1:0] pass_q;
-  logic [CountW-1:0] mismatch_q;
-  logic [CountW-1:0] skip_q;
-  logic [CountW-1:0] overrun_q;
+  logic [RegCountW-1:0] pass_q;
+  logic [RegCountW-1:0] mismatch_q;
+  logic [RegCountW-1:0] skip_q;
+  logic [RegCountW-1:0] overrun_q;
   logic mismatch_event_q;
   logic skip_event_q;
 
