@@ -19,7 +19,7 @@ module hd_cov
     output logic row_valid_o,
     input logic row_ready_i,
     output hd_job_t row_job_o,
-    output hd_cplx20_t [Cfg.NumBasis-1:0] row_o,
+    output hd_cplx_qr_t [Cfg.NumBasis-1:0] row_o,
     output logic row_first_o,
     output logic row_last_o,
 
@@ -44,7 +44,8 @@ module hd_cov
   localparam int unsigned PreW = QrW + 2;
   localparam int unsigned FifoDepth = 4;
   localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);
-  localparam int signed TargetMsb = 15;
+  localparam int unsigned GuardBits = 4;
+  localparam int signed TargetMsb = QrW - 1 - GuardBits;
 
   typedef struct packed {
     logic signed [AccW-1:0] im;
@@ -69,7 +70,7 @@ module hd_cov
   } pre_t;
 
   typedef struct packed {
-    hd_cplx20_t [Cfg.NumBasis-1:0] row;
+    hd_cplx_qr_t [Cfg.NumBasis-1:0] row;
     logic first;
     logic last;
   } row_beat_t;

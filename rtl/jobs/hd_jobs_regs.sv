@@ -163,7 +163,7 @@ module hd_jobs_regs
   logic           [            3:0]       credit_limit_q;
   logic           [           15:0]       fetch_delay_q;
   logic           [           15:0]       rank_frac_q;
-  logic           [           19:0]       rank_floor_q;
+  logic           [        QrW-1:0]       rank_floor_q;
   logic           [           23:0]       watchdog_q;
   logic           [            3:0]       retry_q;
   logic           [            7:0]       skip_limit_q;
@@ -264,7 +264,7 @@ module hd_jobs_regs
           end
           RegCredit: rdata = {fetch_delay_q, 12'b0, credit_limit_q};
           RegRankFrac: rdata = {16'b0, rank_frac_q};
-          RegRankFloor: rdata = {12'b0, rank_floor_q};
+          RegRankFloor: rdata = 32'(rank_floor_q);
           RegWatchdog: rdata = {8'b0, watchdog_q};
           RegRetry: rdata = {28'b0, retry_q};
           RegSkipLimit: rdata = {24'b0, skip_limit_q};
@@ -486,10 +486,10 @@ module hd_jobs_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enable_q <= 1'b0;
-      credit_limit_q <= 4'(CreditResetValue);
+      credit_limit_q <= 4'(Cfg.CreditReset);
       fetch_delay_q <= '0;
       rank_frac_q <= 16'h0100;
-      rank_floor_q <= 20'h00020;
+      rank_floor_q <= QrW'(RankFloorReset);
       watchdog_q <= 24'h010000;
       retry_q <= 4'd3;
       skip_limit_q <= 8'd16;
@@ -507,7 +507,7 @@ module hd_jobs_regs
             fetch_delay_q  <= wdata[31:16];
           end
           RegRankFrac: rank_frac_q <= wdata[15:0];
-          RegRankFloor: rank_floor_q <= wdata[19:0];
+          RegRankFloor: rank_floor_q <= wdata[QrW-1:0];
           RegWatchdog: watchdog_q <= wdata[23:0];
           RegRetry: retry_q <= wdata[3:0];
           RegSkipLimit: skip_limit_q <= wdata[7:0];

@@ -16,6 +16,7 @@ package hd_pkg;
     int unsigned MatchElems;
     int unsigned CovMacs;
     int unsigned QrProcs;
+    int unsigned CreditReset;
   } hd_cfg_t;
 
   localparam hd_cfg_t HdCfgLarge = '{
@@ -32,7 +33,8 @@ package hd_pkg;
     MatchRows:     8,
     MatchElems:    8,
     CovMacs:       16,
-    QrProcs:       8
+    QrProcs:       8,
+    CreditReset:   4
   };
 
   localparam hd_cfg_t HdCfgSmall = '{
@@ -49,7 +51,8 @@ package hd_pkg;
     MatchRows:     4,
     MatchElems:    4,
     CovMacs:       16,
-    QrProcs:       4
+    QrProcs:       4,
+    CreditReset:   5
   };
 
   // fixed block sizes
@@ -66,11 +69,12 @@ package hd_pkg;
   localparam int unsigned RecordBytes = 64;
   localparam int unsigned PayloadBytes = 48;
   localparam int unsigned SampleW = 16;
-  localparam int unsigned QrW = 20;
+  localparam int unsigned QrW = 24;
+  localparam int unsigned QhW = 20;
+  localparam int unsigned RankFloorReset = 'h10;
   localparam int unsigned ScoreW = 32;
   localparam int unsigned CodeIdxW = 10;
   localparam int unsigned CbReadLatency = 3;
-  localparam int unsigned CreditResetValue = 4;
 
   // stream numbers, also the AXI read ID of each stream
   localparam logic [StreamW-1:0] StreamDesc0 = 4'd0;
@@ -87,7 +91,12 @@ package hd_pkg;
   typedef struct packed {
     logic signed [QrW-1:0] im;
     logic signed [QrW-1:0] re;
-  } hd_cplx20_t;
+  } hd_cplx_qr_t;
+
+  typedef struct packed {
+    logic signed [QhW-1:0] im;
+    logic signed [QhW-1:0] re;
+  } hd_cplx_qh_t;
 
   // object header, byte 0 in the least significant bits
   typedef struct packed {

@@ -109,14 +109,14 @@ module hd_doa
   logic row_valid;
   logic row_ready;
   hd_job_t row_job;
-  hd_cplx20_t [Cfg.NumBasis-1:0] row;
+  hd_cplx_qr_t [Cfg.NumBasis-1:0] row;
   logic row_first;
   logic row_last;
 
   logic qh_valid;
   logic qh_ready;
   hd_job_t qh_job;
-  hd_cplx20_t [Cfg.NumCh-1:0] qh_row;
+  hd_cplx_qh_t [Cfg.NumCh-1:0] qh_row;
   logic [QrW-1:0] qh_rdiag;
   logic qh_row_valid;
   logic qh_first;

@@ -6,6 +6,7 @@ module tb_cov;
   localparam int unsigned MaxN = Cfg.NumCh;
   localparam int unsigned MaxKb = Cfg.NumBasis;
   localparam int unsigned WatchdogCycles = 200_000;
+  localparam int BasisMsb = QrW - 5;
 
   typedef struct {
     longint re;
@@ -56,7 +57,7 @@ module tb_cov;
   logic row_valid;
   logic row_ready = 1'b0;
   hd_job_t row_job;
-  hd_cplx20_t [MaxKb-1:0] row;
+  hd_cplx_qr_t [MaxKb-1:0] row;
   logic row_first;
   logic row_last;
   hd_stage_mon_t stage_mon;
@@ -148,11 +149,11 @@ module tb_cov;
       end
     end
 
-    // largest part of B times 2^scale in [2^15, 2^16)
+    // largest part of B times 2^scale in [2^BasisMsb, 2^(BasisMsb+1))
     scale = 0;
     if (peak != 0) begin
-      while (peak >= (longint'(1) <<< (17 - scale))) scale--;
-      while (peak < (longint'(1) <<< (16 - scale))) scale++;
+      while (peak >= (longint'(1) <<< (BasisMsb + 2 - scale))) scale--;
+      while (peak < (longint'(1) <<< (BasisMsb + 1 - scale))) scale++;
     end
     shift = scale - 1;
     if (peak == 0) shift = 0;
@@ -382,6 +383,10 @@ module tb_cov;
 
     $display("rounding: worst basis error %0.4f LSB over %0d entries", worst_rounding,
              entries_measured);
+    if (worst_rounding > 0.5) begin
+      $error("basis error %0.4f LSB is not a rounding to nearest", worst_rounding);
+      errors++;
+    end
     if (errors == 0 && rows_checked > 0) begin
       $display("PASS tb_cov: %0d jobs, %0d rows", jobs_done, rows_checked);
     end else begin
