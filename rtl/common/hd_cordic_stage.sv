@@ -25,12 +25,32 @@ module hd_cordic_stage #(
     output logic dir_o
 );
 
+  localparam int unsigned HighW = Width / 4;
+  localparam int unsigned LowW = Width - HighW;
+
   logic dir_q;
   logic clockwise;
   logic signed [Width-1:0] x_shifted;
   logic signed [Width-1:0] y_shifted;
   logic signed [Width-1:0] x_next;
   logic signed [Width-1:0] y_next;
+  (* keep *) logic signed [Width-1:0] x_plus;
+  (* keep *) logic signed [Width-1:0] x_minus;
+  (* keep *) logic signed [Width-1:0] y_plus;
+  (* keep *) logic signed [Width-1:0] y_minus;
+
+  // Each adder is split, with its upper part formed for both carries, because synthesis builds a
+  // plain 32-bit sum as one ripple chain that misses the clock.
+  function automatic logic [Width-1:0] add_select(logic [Width-1:0] a, logic [Width-1:0] b,
+                                                  logic carry_in);
+    logic [LowW:0] low;
+    logic [HighW-1:0] high_carry;
+    logic [HighW-1:0] high_plain;
+    low = {1'b0, a[LowW-1:0]} + {1'b0, b[LowW-1:0]} + (LowW + 1)'(carry_in);
+    high_plain = a[Width-1:LowW] + b[Width-1:LowW];
+    high_carry = a[Width-1:LowW] + b[Width-1:LowW] + 1'b1;
+    return {low[LowW] ? high_carry : high_plain, low[LowW-1:0]};
+  endfunction
 
   // direction of this micro-rotation
   always_comb begin
@@ -46,16 +66,25 @@ module hd_cordic_stage #(
   assign x_shifted = x_i >>> Shift;
   assign y_shifted = y_i >>> Shift;
 
+  // Both sums are formed and the direction picks one afterwards, so the select and its fan-out
+  // run beside the adders instead of ahead of them. The sums are kept, because synthesis would
+  // otherwise merge a sum and a difference chosen against each other into one adder with the
+  // select on its input.
+  assign x_plus = add_select(x_i, y_shifted, 1'b0);
+  assign x_minus = add_select(x_i, ~y_shifted, 1'b1);
+  assign y_plus = add_select(y_i, x_shifted, 1'b0);
+  assign y_minus = add_select(y_i, ~x_shifted, 1'b1);
+
   always_comb begin
     if (ident_i) begin
       x_next = x_i;
       y_next = y_i;
     end else if (clockwise) begin
-      x_next = x_i + y_shifted;
-      y_next = y_i - x_shifted;
+      x_next = x_plus;
+      y_next = y_minus;
     end else begin
-      x_next = x_i - y_shifted;
-      y_next = y_i + x_shifted;
+      x_next = x_minus;
+      y_next = y_plus;
     end
   end
 

@@ -12,16 +12,16 @@ module hd_qr
     input logic row_valid_i,
     output logic row_ready_o,
     input hd_job_t row_job_i,
-    input hd_cplx20_t [Cfg.NumBasis-1:0] row_i,
+    input hd_cplx_qr_t [Cfg.NumBasis-1:0] row_i,
     input logic row_first_i,
     input logic row_last_i,
 
-    // Rows of Q^H. Entries are scaled by 2^17, so a unit-norm row has norm 2^17, and r_kk is
-    // in the scale of the basis rows.
+    // Rows of Q^H. A unit-norm row has norm 2^(QhW - 3), and r_kk is in the scale of the basis
+    // rows.
     output logic qh_valid_o,
     input logic qh_ready_i,
     output hd_job_t qh_job_o,
-    output hd_cplx20_t [Cfg.NumCh-1:0] qh_row_o,
+    output hd_cplx_qh_t [Cfg.NumCh-1:0] qh_row_o,
     output logic [QrW-1:0] qh_rdiag_o,
     output logic qh_row_valid_o,
     output logic qh_first_o,
@@ -70,7 +70,7 @@ module hd_qr
   end
 
   // element feed
-  hd_cplx20_t [Cfg.NumBasis-1:0] feed_row_q;
+  hd_cplx_qr_t [Cfg.NumBasis-1:0] feed_row_q;
   logic [KbW-1:0] feed_kb_q;
   logic [ChW-1:0] feed_ch_q;
   logic [ChW-1:0] feed_ident_q;
@@ -264,7 +264,7 @@ module hd_qr
 
   a_feed_steps :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    feed_busy_q && !frame_end && !load_row |=> feed_elem_q == $past(
+    !clear_i && feed_busy_q && !frame_end && !load_row |=> feed_elem_q == $past(
       feed_elem_q
   ) + 1'b1);
 

@@ -44,6 +44,8 @@ module hd_qr_cordic
   localparam logic signed [OutW-1:0] SatMax = {1'b0, {(OutW - 1) {1'b1}}};
   localparam logic signed [OutW-1:0] SatMin = -SatMax;
   localparam logic signed [SumW-1:0] RoundHalf = SumW'(1 << (GainKeep - 1));
+  localparam int unsigned IdentUp = (SumFrac > CordicFrac) ? SumFrac - CordicFrac : 0;
+  localparam int unsigned IdentDown = (CordicFrac > SumFrac) ? CordicFrac - SumFrac : 0;
 
   logic neg_q;
   logic ident_q;
@@ -198,8 +200,8 @@ module hd_qr_cordic
     always_ff @(posedge clk_i) begin
       if (stage_ident[CordicIters]) begin
         if (s == Slices - 1) begin
-          part_x_q[s] <= SumW'(stage_x[CordicIters] >>> (CordicFrac - SumFrac));
-          part_y_q[s] <= SumW'(stage_y[CordicIters] >>> (CordicFrac - SumFrac));
+          part_x_q[s] <= SumW'(stage_x[CordicIters] >>> IdentDown) <<< IdentUp;
+          part_y_q[s] <= SumW'(stage_y[CordicIters] >>> IdentDown) <<< IdentUp;
         end else begin
           part_x_q[s] <= '0;
           part_y_q[s] <= '0;
@@ -262,33 +264,22 @@ module hd_qr_cordic
     return OutW'(rounded);
   endfunction
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_o <= 1'b0;
-      vec_o   <= 1'b0;
-      tag_o   <= '0;
-    end else if (clear_i) begin
-      valid_o <= 1'b0;
-      vec_o   <= 1'b0;
-      tag_o   <= '0;
-    end else begin
-      valid_o <= gain_valid_q;
-      vec_o   <= gain_vec_q;
-      tag_o   <= gain_tag_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    x_o <= saturate(gain_x_q);
-    y_o <= saturate(gain_y_q);
-  end
+  // The outputs are saturated after the gain register and every reader registers them, which
+  // keeps the stored-entry loop one cycle shorter.
+  assign valid_o = gain_valid_q;
+  assign vec_o   = gain_vec_q;
+  assign tag_o   = gain_tag_q;
+  assign x_o     = saturate(gain_x_q);
+  assign y_o     = saturate(gain_y_q);
 
 `ifndef SYNTHESIS
   initial begin
     assert (DropBits >= (Slices - 1) * GainSliceW)
     else $fatal(1, "gain slices would shift left");
-    assert (CordicFrac >= SumFrac && CordicFrac >= InFrac)
+    assert (CordicFrac >= InFrac)
     else $fatal(1, "cordic fraction too narrow");
+    assert (SumW >= CordicW + IdentUp - IdentDown)
+    else $fatal(1, "gain sum too narrow for the identity path");
   end
 
   a_out_known :

@@ -3,20 +3,21 @@ package hd_qr_pkg;
   import hd_pkg::*;
 
   // cordic word
-  localparam int unsigned CordicIters = 20;
+  localparam int unsigned CordicIters = 22;
   localparam int unsigned CordicGuard = 2;
-  localparam int unsigned CordicFrac = 10;
+  localparam int unsigned CordicFrac = 6;
   localparam int unsigned CordicW = QrW + CordicGuard + CordicFrac;
 
   // The Givens pipelines drop the half-turn stage, because their vectoring input x is a stored
   // magnitude and never negative.
-  localparam int unsigned GivensLatency = CordicIters + 3;
+  localparam int unsigned GivensLatency = CordicIters + 2;
 
   // The phase rotation hands its result to the Givens rotation with extra fraction bits, so an
-  // element is rounded to the 20-bit word once per processor.
+  // element is rounded to the word once per processor.
   localparam int unsigned PhaseFrac = 4;
 
-  // 1 / 1.6467602581 in units of 2^-24, applied as three 8-bit slices
+  // 1 / 1.6467602581 in units of 2^-24, applied as three 8-bit slices, the same for every
+  // iteration count from 12 up
   localparam int unsigned GainFrac = 24;
   localparam int unsigned GainSliceW = 8;
   localparam logic [GainFrac-1:0] GainInv = 24'd10188014;
@@ -31,6 +32,10 @@ package hd_qr_pkg;
 
   // identity columns enter at a quarter of full scale
   localparam logic signed [QrW-1:0] IdentityValue = QrW'(1 << (QrW - 3));
+
+  // Q^H rows leave rounded to the output word
+  localparam int unsigned QhDrop = QrW - QhW;
+  localparam int unsigned QhHalf = (QhDrop == 0) ? 0 : 1 << (QhDrop - 1);
 
   localparam int unsigned ColW = 5;
   localparam int unsigned KbW = 4;
@@ -49,7 +54,7 @@ package hd_qr_pkg;
   typedef struct packed {
     logic valid;
     hd_qr_tag_t tag;
-    hd_cplx20_t value;
+    hd_cplx_qr_t value;
   } hd_qr_elem_t;
 
   // finished row of one processor, written into its shadow row
@@ -61,7 +66,7 @@ package hd_qr_pkg;
     logic row_ok;
     logic [ColW-1:0] index;
     logic [QrW-1:0] rdiag;
-    hd_cplx20_t value;
+    hd_cplx_qr_t value;
   } hd_qr_shadow_wr_t;
 
 endpackage

@@ -273,7 +273,7 @@ module hd_qr_proc
 
   logic out_valid_q;
   hd_qr_tag_t out_tag_q;
-  hd_cplx20_t out_value_q;
+  hd_cplx_qr_t out_value_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -329,7 +329,7 @@ module hd_qr_proc
 
   a_forward :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    forward |=> out_o.valid && (out_o.tag == $past(
+    !clear_i && forward |=> out_o.valid && (out_o.tag == $past(
       re_tag
   )));
 `endif

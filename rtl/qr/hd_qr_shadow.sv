@@ -22,7 +22,7 @@ module hd_qr_shadow
     output logic qh_valid_o,
     input logic qh_ready_i,
     output hd_job_t qh_job_o,
-    output hd_cplx20_t [Cfg.NumCh-1:0] qh_row_o,
+    output hd_cplx_qh_t [Cfg.NumCh-1:0] qh_row_o,
     output logic [QrW-1:0] qh_rdiag_o,
     output logic qh_row_valid_o,
     output logic qh_first_o,
@@ -43,11 +43,26 @@ module hd_qr_shadow
     RankReady
   } rank_step_e;
 
+  // entry rounded to the output word
+  localparam logic signed [QrW:0] QhMax = (QrW + 1)'((1 << (QhW - 1)) - 1);
+  localparam logic signed [QrW:0] QhRound = (QrW + 1)'(QhHalf);
+
+  function automatic logic signed [QhW-1:0] round_qh(logic signed [QrW-1:0] value);
+    logic signed [QrW:0] rounded;
+    rounded = ((QrW + 1)'(value) + QhRound) >>> QhDrop;
+    if (rounded > QhMax) begin
+      return QhW'(QhMax);
+    end else if (rounded < -QhMax) begin
+      return QhW'(-QhMax);
+    end
+    return QhW'(rounded);
+  endfunction
+
   // shadow rows, one bank per job in flight
   logic [Procs-1:0] full_q[NumBanks];
   logic [Procs-1:0] ok_q[NumBanks];
   logic [QrW-1:0] rdiag_q[NumBanks][Procs];
-  hd_cplx20_t [Cfg.NumCh-1:0] row_q[NumBanks][Procs];
+  hd_cplx_qh_t [Cfg.NumCh-1:0] row_q[NumBanks][Procs];
   logic [NumBanks-1:0] reserved_q;
   logic pop;
   logic release_bank;
@@ -76,7 +91,10 @@ module hd_qr_shadow
           end
           if (selected && shadow_i[k].write && shadow_i[k].row_ok
               && (shadow_i[k].index < ColW'(Cfg.NumCh))) begin
-            row_q[b][k][shadow_i[k].index] <= shadow_i[k].value;
+            row_q[b][k][shadow_i[k].index] <= '{
+                re: round_qh(shadow_i[k].value.re),
+                im: round_qh(shadow_i[k].value.im)
+            };
           end
           if (selected && shadow_i[k].done) begin
             full_q[b][k] <= 1'b1;

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Cases and expected rows of Q^H for the hd_qr unit testbench."""
+"""Cases and expected rows of Q^H for the hd_qr unit testbench, from a bit-accurate model."""
 
 import argparse
 
@@ -10,136 +10,200 @@ BUILDS = {
     "small": {"num_ch": 8, "num_basis": 4},
 }
 
-IDENTITY_SCALE = 2.0**17
-FULL_SCALE = 2**16 - 1
-RANK_FLOOR = 32
+# array words
+QR_W = 24
+QH_W = 20
+ITERS = 22
+GUARD = 2
+FRAC = 6
+CORDIC_W = QR_W + GUARD + FRAC
+PHASE_FRAC = 4
+GAIN_FRAC = 24
+GAIN_SLICE = 8
+GAIN_INV = 10188014
+GAIN_KEEP = 6
+IDENTITY = 1 << (QR_W - 3)
+QH_SCALE = IDENTITY >> (QR_W - QH_W)
+
+# the basis has its largest part at bit 19
+FULL_SCALE = 2**20 - 1
+RANK_FLOOR = 0x10
 RANK_FRAC = 100
 FAULT_SNAP_CRC = 0x21
 
 
-def is_zero(first, second):
-    """Only a vectoring input whose parts are both zero keeps the identity rotation."""
-    return first == 0 and second == 0
+def wrap(value, width):
+    half = 1 << (width - 1)
+    return ((value + half) & ((1 << width) - 1)) - half
 
 
-def givens_qr(basis):
-    """Return (rdiag, qh, exact) with r_kk real and non-negative and qh scaled by 2^17.
+def gain(value, identity, out_frac):
+    """Gain correction by slices, rounding and saturation of one pipeline output."""
+    sum_frac = out_frac + GAIN_KEEP
+    drop = FRAC + GAIN_FRAC - sum_frac
+    sum_w = CORDIC_W + GAIN_FRAC - drop + 1
+    if identity:
+        if sum_frac >= FRAC:
+            total = wrap(value << (sum_frac - FRAC), sum_w)
+        else:
+            total = wrap(value >> (FRAC - sum_frac), sum_w)
+    else:
+        total = np.zeros_like(value)
+        for start in range(0, GAIN_FRAC, GAIN_SLICE):
+            part = (GAIN_INV >> start) & ((1 << GAIN_SLICE) - 1)
+            total = total + wrap((value * part) >> (drop - start), sum_w)
+    total = wrap(total + (1 << (GAIN_KEEP - 1)), sum_w)
+    limit = (1 << (QR_W + out_frac - 1)) - 1
+    return np.clip(total >> GAIN_KEEP, -limit, limit)
 
-    exact is false when a vectoring met a residual too small to give a defined rotation.
-    """
-    num_ch, num_basis = basis.shape
-    stored = np.zeros((num_basis, num_basis + num_ch), dtype=complex)
-    exact = True
-    for i in range(num_ch):
-        row = np.concatenate([basis[i].astype(complex), np.zeros(num_ch, dtype=complex)])
-        row[num_basis + i] = IDENTITY_SCALE
-        for k in range(num_basis):
-            if abs(row[k]) < 1e-6:
-                exact = exact and is_zero(row[k].real, row[k].imag)
-                row[k] = 0.0
+
+def vector_control(x, y, in_frac, half_turn):
+    """Identity, half-turn and micro-rotation directions set by a vectoring element."""
+    identity = x == 0 and y == 0
+    negate = not identity and x < 0
+    assert half_turn or not negate, "vectoring input with negative x in a Givens pipeline"
+    xs = wrap(np.int64(x) << (FRAC - in_frac), CORDIC_W)
+    ys = wrap(np.int64(y) << (FRAC - in_frac), CORDIC_W)
+    if negate:
+        xs, ys = wrap(-xs, CORDIC_W), wrap(-ys, CORDIC_W)
+    directions = []
+    for i in range(ITERS):
+        clockwise = ys >= 0
+        directions.append(clockwise)
+        if clockwise:
+            xs, ys = wrap(xs + (ys >> i), CORDIC_W), wrap(ys - (xs >> i), CORDIC_W)
+        else:
+            xs, ys = wrap(xs - (ys >> i), CORDIC_W), wrap(ys + (xs >> i), CORDIC_W)
+    return identity, negate, directions
+
+
+def rotate(x, y, control, in_frac, out_frac):
+    """One CORDIC pipeline on a row of elements that all take the same control."""
+    identity, negate, directions = control
+    xs = wrap(np.asarray(x, dtype=np.int64) << (FRAC - in_frac), CORDIC_W)
+    ys = wrap(np.asarray(y, dtype=np.int64) << (FRAC - in_frac), CORDIC_W)
+    if negate:
+        xs, ys = wrap(-xs, CORDIC_W), wrap(-ys, CORDIC_W)
+    if not identity:
+        for i, clockwise in enumerate(directions):
+            if clockwise:
+                xs, ys = wrap(xs + (ys >> i), CORDIC_W), wrap(ys - (xs >> i), CORDIC_W)
             else:
-                row[k:] *= np.conj(row[k]) / abs(row[k])
-            head = row[k].real
-            r_kk = stored[k, k].real
-            norm = np.hypot(r_kk, head)
-            if norm < 1e-6:
-                continue
-            c, s = r_kk / norm, head / norm
-            stored[k, k:], row[k:] = (c * stored[k, k:] + s * row[k:],
-                                      -s * stored[k, k:] + c * row[k:])
-            stored[k, k] = norm
-            row[k] = 0.0
-    return stored[:, :num_basis].diagonal().real.copy(), stored[:, num_basis:].copy(), exact
+                xs, ys = wrap(xs - (ys >> i), CORDIC_W), wrap(ys + (xs >> i), CORDIC_W)
+    return gain(xs, identity, out_frac), gain(ys, identity, out_frac)
 
 
-def round_word(values, extra=0):
-    limit = 2**19 - 1
-    step = 2.0**-extra
-    return (np.clip(np.round(values.real / step) * step, -limit, limit)
-            + 1j * np.clip(np.round(values.imag / step) * step, -limit, limit))
+def round_qh(value):
+    drop = QR_W - QH_W
+    if drop:
+        value = (value + (1 << (drop - 1))) >> drop
+    limit = (1 << (QH_W - 1)) - 1
+    return np.clip(value, -limit, limit)
 
 
-def givens_qr_rounded(basis, extra=0):
-    """Givens QR with exact angles and every stored or passed element rounded to the word.
+def array_qr(basis, floor):
+    """Row-wise Givens QR of [B | I] as hd_qr computes it.
 
-    With no extra fraction bits this is the best a 20-bit array can do, and the unit test reports
-    the design against it.
+    Returns r_kk, the valid flag of every row and Q^H (Kb x N, a unit row has norm QH_SCALE).
+    Element 0 of every processor row is the vectoring element, the rest are rotated.
     """
     num_ch, num_basis = basis.shape
-    stored = np.zeros((num_basis, num_basis + num_ch), dtype=complex)
+    width = num_basis + num_ch
+    store_re = np.zeros((num_basis, width), dtype=np.int64)
+    store_im = np.zeros((num_basis, width), dtype=np.int64)
+    rdiag = np.zeros(num_basis, dtype=np.int64)
+    valid = np.zeros(num_basis, dtype=bool)
+    qh = np.zeros((num_basis, num_ch), dtype=complex)
     for i in range(num_ch):
-        row = np.concatenate([basis[i].astype(complex), np.zeros(num_ch, dtype=complex)])
-        row[num_basis + i] = IDENTITY_SCALE
+        res_re = np.zeros(width, dtype=np.int64)
+        res_im = np.zeros(width, dtype=np.int64)
+        res_re[:num_basis] = basis[i].real.astype(np.int64)
+        res_im[:num_basis] = basis[i].imag.astype(np.int64)
+        res_re[num_basis + i] = IDENTITY
         for k in range(num_basis):
-            if row[k] != 0:
-                row[k:] *= np.conj(row[k]) / abs(row[k])
-            head = row[k].real
-            r_kk = stored[k, k].real
-            norm = np.hypot(r_kk, head)
-            if norm == 0:
-                continue
-            c, s = r_kk / norm, head / norm
-            stored[k, k:], row[k:] = (round_word(c * stored[k, k:] + s * row[k:], extra),
-                                      round_word(-s * stored[k, k:] + c * row[k:], extra))
-            row[k] = 0.0
-    return stored[:, :num_basis].diagonal().real.copy(), stored[:, num_basis:].copy()
+            cols = slice(k, width)
+
+            # phase of the leading element, then the whole row
+            phase = vector_control(res_re[k], res_im[k], 0, True)
+            phase_re, phase_im = rotate(res_re[cols], res_im[cols], phase, 0, PHASE_FRAC)
+
+            # Givens rotation against the stored row, which reads as zero in the first row
+            old_re = store_re[k, cols] << PHASE_FRAC if i else np.zeros_like(phase_re)
+            old_im = store_im[k, cols] << PHASE_FRAC if i else np.zeros_like(phase_im)
+            old_im[0] = 0
+            phase_im = phase_im.copy()
+            phase_im[0] = 0
+            givens = vector_control(old_re[0], phase_re[0], PHASE_FRAC, False)
+            new_re, out_re = rotate(old_re, phase_re, givens, PHASE_FRAC, 0)
+            new_im, out_im = rotate(old_im, phase_im, givens, PHASE_FRAC, 0)
+
+            if i < num_ch - 1:
+                store_re[k, cols] = new_re
+                store_im[k, cols] = new_im
+            else:
+                rdiag[k] = max(int(new_re[0]), 0)
+                valid[k] = rdiag[k] >= floor
+                if valid[k]:
+                    ident = slice(num_basis - k, num_basis - k + num_ch)
+                    qh[k] = round_qh(new_re[ident]) + 1j * round_qh(new_im[ident])
+            res_re[k + 1:] = out_re[1:]
+            res_im[k + 1:] = out_im[1:]
+    return rdiag, valid, qh
+
+
+def rank_of(rdiag, floor, frac):
+    top = int(rdiag.max())
+    threshold = ((frac * top) >> 16) & ((1 << QR_W) - 1)
+    return int(sum(1 for value in rdiag if value >= floor and value >= threshold))
+
+
+def float_qr(basis):
+    """Q^H and r_kk of numpy.linalg.qr with r_kk made real and non-negative, in the array scale."""
+    q, r = np.linalg.qr(basis.astype(complex))
+    diag = np.diag(r)
+    phase = np.where(np.abs(diag) > 0, diag / np.where(np.abs(diag) > 0, np.abs(diag), 1), 1)
+    return np.abs(diag), (q * phase).conj().T * QH_SCALE
 
 
 class ErrorFigures:
-    """Error of Q^H parts and r_kk against the floating-point QR, as the testbench groups them."""
+    """Error of the array model against the floating-point QR, rows grouped by r_kk."""
 
     def __init__(self):
         self.parts = {True: [], False: []}
         self.rdiag = []
 
-    def add(self, rdiag, qh, ref_rdiag, ref_qh, num_ch):
+    def add(self, rdiag, qh, basis, floor):
+        ref_rdiag, ref_qh = float_qr(basis)
         for k, expected in enumerate(ref_rdiag):
             self.rdiag.append(rdiag[k] - expected)
-            if expected < 64 or expected < RANK_FLOOR:
+            if expected < 4 * floor:
                 continue
-            diff = qh[k, :num_ch] - ref_qh[k, :num_ch]
-            self.parts[expected >= 4096].extend(np.concatenate([diff.real, diff.imag]))
+            diff = qh[k] - ref_qh[k]
+            self.parts[expected >= 2**16].extend(np.concatenate([diff.real, diff.imag]))
 
     def report(self, label):
         for strong in (True, False):
             parts = np.asarray(self.parts[strong])
             if parts.size:
                 print(f"qr_model: {label}, rows with r_kk {'at least' if strong else 'below'} "
-                      f"4096: Q^H error rms {np.sqrt(np.mean(parts**2)):.2f}, "
+                      f"2^16: Q^H error rms {np.sqrt(np.mean(parts**2)):.2f}, "
                       f"max {np.abs(parts).max():.1f} LSB over {parts.size} parts")
         rdiag = np.asarray(self.rdiag)
-        print(f"qr_model: {label}, r_kk error rms {np.sqrt(np.mean(rdiag**2)):.2f}, "
-              f"max {np.abs(rdiag).max():.2f} over {rdiag.size} rows")
+        if rdiag.size:
+            print(f"qr_model: {label}, r_kk error rms {np.sqrt(np.mean(rdiag**2)):.2f}, "
+                  f"max {np.abs(rdiag).max():.2f} over {rdiag.size} rows")
 
-
-def numpy_reference(basis):
-    """Q^H from numpy.linalg.qr with the phase of every row fixed so that r_kk >= 0."""
-    q, r = np.linalg.qr(basis.astype(complex))
-    phase = np.diag(r) / np.abs(np.diag(r))
-    return np.abs(np.diag(r)), (q * phase).conj().T * IDENTITY_SCALE
-
-
-def rank_of(rdiag, floor, frac):
-    """Rank and a flag that is false when some r_kk lies too close to a threshold."""
-    top = int(np.floor(max(rdiag.max(), 0.0)))
-    threshold = (frac * top) >> 16
-    rank = 0
-    clear = True
-    for value in rdiag:
-        if value >= floor and value >= threshold:
-            rank += 1
-        for limit in (floor, threshold):
-            if limit > 0 and abs(value - limit) < max(8.0, 0.02 * limit):
-                clear = False
-    return rank, clear
+    def worst_strong(self):
+        parts = np.asarray(self.parts[True])
+        return np.abs(parts).max() if parts.size else 0.0
 
 
 def quantize(basis, rng):
-    """Scale so that the largest real or imaginary part lies in [2^15, 2^16)."""
+    """Scale so that the largest real or imaginary part lies at bit 19."""
     peak = max(np.abs(basis.real).max(), np.abs(basis.imag).max())
     if peak == 0:
         return np.zeros(basis.shape, dtype=complex)
-    target = rng.uniform(2**15, FULL_SCALE)
+    target = rng.uniform((FULL_SCALE + 1) // 2, FULL_SCALE)
     scaled = basis * (target / peak)
     out = np.round(scaled.real) + 1j * np.round(scaled.imag)
     return np.clip(out.real, -FULL_SCALE, FULL_SCALE) + 1j * np.clip(out.imag, -FULL_SCALE,
@@ -157,7 +221,7 @@ def random_basis(num_ch, num_basis, rng):
 
 
 def single_source(num_ch, num_basis, rng, worst_phase):
-    """Full-scale basis of one source: the first columns of P a a^H."""
+    """Full-scale basis of one source: the first columns of a a^H."""
     if worst_phase:
         steer = np.ones(num_ch, dtype=complex)
     else:
@@ -195,25 +259,28 @@ def exact_rank_basis(num_ch, num_basis, rank, rng):
     basis = np.zeros((num_ch, num_basis), dtype=complex)
     independent = random_basis(num_ch, rank, rng)
     peak = max(np.abs(independent.real).max(), np.abs(independent.imag).max())
-    independent = np.round(independent * (2**14 / peak))
+    independent = np.round(independent * ((FULL_SCALE + 1) / 4 / peak))
     basis[:, :rank] = independent
     units = (1, -1, 1j, -1j)
     for k in range(rank, num_basis):
         first, second = rng.choice(rank, 2) if rank > 1 else (0, 0)
         basis[:, k] = (units[rng.integers(4)] * independent[:, first]
                        + units[rng.integers(4)] * independent[:, second] * (rank > 1))
-    while max(np.abs(basis.real).max(), np.abs(basis.imag).max()) < 2**15:
+    while max(np.abs(basis.real).max(), np.abs(basis.imag).max()) < (FULL_SCALE + 1) // 2:
         basis *= 2
     return basis
 
 
 class Case:
-    def __init__(self, name, basis, fault=0, back_to_back=False, gaps=True):
+    def __init__(self, name, basis, fault=0, back_to_back=False, gaps=True, rank_case=False,
+                 clear_mid=False):
         self.name = name
         self.basis = basis
         self.fault = fault
         self.back_to_back = back_to_back
         self.gaps = gaps
+        self.rank_case = rank_case
+        self.clear_mid = clear_mid
 
 
 def make_cases(cfg, rng):
@@ -226,28 +293,29 @@ def make_cases(cfg, rng):
             cases.append(Case(f"random_n{n}_kb{kb}", random_basis(n, kb, rng)))
 
     # rank-deficient bases
-    cases.append(Case("all_zero", np.zeros((num_ch, num_basis), dtype=complex)))
+    cases.append(Case("all_zero", np.zeros((num_ch, num_basis), dtype=complex), rank_case=True))
     for n in (num_basis, num_ch):
         basis = random_basis(n, num_basis, rng)
         basis[rng.integers(n)] = 0
-        cases.append(Case(f"zero_channel_n{n}", basis))
+        cases.append(Case(f"zero_channel_n{n}", basis, rank_case=True))
         basis = random_basis(n, num_basis, rng)
         pair = rng.choice(n, 2, replace=False)
         basis[pair[1]] = basis[pair[0]]
-        cases.append(Case(f"equal_channels_n{n}", basis))
+        cases.append(Case(f"equal_channels_n{n}", basis, rank_case=True))
     basis = random_basis(num_ch, num_basis, rng)
     basis[:, num_basis - 1] = basis[:, 0]
-    cases.append(Case("equal_columns", basis))
+    cases.append(Case("equal_columns", basis, rank_case=True))
 
     # a column above the floor but below the rank fraction
     basis = random_basis(num_ch, num_basis, rng)
     basis[:, num_basis - 1] = basis[:, 0]
-    basis[num_ch - 1, num_basis - 1] += 120
+    basis[num_ch - 1, num_basis - 1] += 1920
     cases.append(Case("weak_column", basis))
 
     # a column whose every entry lies below the floor while its norm stays above it
     basis = random_basis(num_ch, num_basis, rng)
-    small = rng.uniform(-60, 60, num_ch) + 1j * rng.uniform(-60, 60, num_ch)
+    part = RANK_FLOOR - 1
+    small = rng.uniform(-part, part, num_ch) + 1j * rng.uniform(-part, part, num_ch)
     basis[:, num_basis - 1] = np.round(small.real) + 1j * np.round(small.imag)
     cases.append(Case("small_column", basis))
 
@@ -255,16 +323,24 @@ def make_cases(cfg, rng):
     for rank in range(1, num_basis):
         for index in range(3):
             cases.append(Case(f"exact_rank{rank}_{index}",
-                              exact_rank_basis(num_ch, num_basis, rank, rng)))
+                              exact_rank_basis(num_ch, num_basis, rank, rng), rank_case=True))
 
     # jobs that pass as one beat
     cases.append(Case("fault", np.zeros((num_ch, num_basis), dtype=complex), fault=FAULT_SNAP_CRC))
     cases.append(Case("fault_after", random_basis(num_ch, num_basis, rng)))
 
+    # engine reset with half of a basis taken, then a basis at once
+    cases.append(Case("clear_mid", random_basis(num_ch, num_basis, rng), clear_mid=True))
+    cases.append(Case("after_clear", random_basis(num_ch, num_basis, rng), gaps=False))
+
     # full-scale single source
     for n in sorted({num_ch, 8}):
         cases.append(Case(f"full_scale_worst_n{n}", single_source(n, num_basis, rng, True)))
         cases.append(Case(f"full_scale_n{n}", single_source(n, num_basis, rng, False)))
+
+    # one source at 30 dB with Kb = N
+    cases.append(Case(f"scene_one_source_n{num_basis}",
+                      scene_basis(num_basis, num_basis, 1, [30.0], rng), gaps=False))
 
     # scenes of 1 to 4 sources at 10 to 30 dB, Kb from the source count up, no input gaps
     max_sources = min(4, num_basis)
@@ -294,48 +370,60 @@ def main():
     args = parser.parse_args()
 
     cfg = BUILDS[args.build]
+    floor = RANK_FLOOR
     rng = np.random.default_rng(args.seed)
     cases = make_cases(cfg, rng)
 
     lines = []
-    figures = {"exact angles, 20-bit words": ErrorFigures(),
-               "exact angles, 22-bit words": ErrorFigures(),
-               "exact result rounded to 20 bits": ErrorFigures()}
+    scenes = ErrorFigures()
+    random = ErrorFigures()
+    residues = []
     for tag, case in enumerate(cases):
         num_ch, num_basis = case.basis.shape
-        rdiag, qh, exact = givens_qr(case.basis)
-        kept = rdiag >= RANK_FLOOR
-        qh[~kept] = 0
-        rank, clear = rank_of(rdiag, RANK_FLOOR, RANK_FRAC)
+        rdiag, valid, qh = array_qr(case.basis, floor)
+        rank = rank_of(rdiag, floor, RANK_FRAC)
 
-        if case.fault == 0 and exact and kept.all():
-            ref_diag, ref_qh = numpy_reference(case.basis)
-            assert np.allclose(ref_diag, rdiag, rtol=1e-9, atol=1e-6), case.name
-            assert np.allclose(ref_qh, qh, rtol=1e-9, atol=1e-6), case.name
-        if case.name.startswith("scene"):
-            for label, extra in (("exact angles, 20-bit words", 0),
-                                 ("exact angles, 22-bit words", 2)):
-                word_rdiag, word_qh = givens_qr_rounded(case.basis, extra)
-                figures[label].add(word_rdiag, word_qh, rdiag, qh, num_ch)
-            figures["exact result rounded to 20 bits"].add(np.round(rdiag), round_word(qh),
-                                                           rdiag, qh, num_ch)
+        if case.fault == 0:
+            ref_rdiag, _ = float_qr(case.basis)
+            if case.name.startswith("scene"):
+                scenes.add(rdiag, qh, case.basis, floor)
+            if case.name.startswith("random") or case.name.startswith("back_to_back"):
+                random.add(rdiag, qh, case.basis, floor)
+            if case.rank_case:
+                residues += [int(rdiag[k]) for k in range(num_basis) if ref_rdiag[k] < 0.5]
 
-        lines.append(f"job {tag} {num_ch} {num_basis} {RANK_FLOOR} {RANK_FRAC} {case.fault} "
-                     f"{int(case.back_to_back)} {int(case.gaps)} {int(clear)} {rank} "
+        lines.append(f"job {tag} {num_ch} {num_basis} {floor} {RANK_FRAC} {case.fault} "
+                     f"{int(case.back_to_back)} {int(case.gaps)} {int(case.clear_mid)} {rank} "
                      f"{case.name}")
         for i in range(num_ch):
             parts = " ".join(f"{int(v.real)} {int(v.imag)}" for v in case.basis[i])
             lines.append(f"b {parts}")
         for k in range(num_basis):
-            parts = " ".join(f"{v.real:.3f} {v.imag:.3f}" for v in qh[k])
-            lines.append(f"q {rdiag[k]:.3f} {int(kept[k])} {parts}")
+            parts = " ".join(f"{int(v.real)} {int(v.imag)}" for v in qh[k])
+            lines.append(f"q {rdiag[k]} {int(valid[k])} {parts}")
     lines.append("end")
 
     with open(args.out, "w", encoding="ascii") as handle:
         handle.write("\n".join(lines) + "\n")
-    print(f"qr_model: {len(cases)} cases for the {args.build} build")
-    for label, item in figures.items():
-        item.report(label)
+
+    print(f"qr_model: {len(cases)} cases for the {args.build} build, {ITERS} micro-rotations, "
+          f"{FRAC} fraction bits, Q^H of {QH_W} bits, RANK_FLOOR {floor:#x}")
+    scenes.report("scenes")
+    random.report("random bases")
+    worst = max(residues)
+    print(f"qr_model: largest r_kk of an exactly dependent column {worst} over {len(residues)} "
+          f"rows, twice that is {2 * worst}")
+
+    # the model must stay an orthonormalization, and the floor must clear the residues
+    failed = False
+    if random.worst_strong() > 8:
+        print(f"qr_model: FAIL, Q^H error {random.worst_strong():.1f} LSB on random bases")
+        failed = True
+    if 2 * worst > floor:
+        print(f"qr_model: FAIL, RANK_FLOOR {floor:#x} below twice the largest residue {worst}")
+        failed = True
+    if failed:
+        raise SystemExit(1)
 
 
 if __name__ == "__main__":

@@ -7,19 +7,8 @@ module tb_qr;
   localparam int unsigned NumBasis = Cfg.NumBasis;
   localparam int unsigned WatchdogCycles = 200_000;
 
-  // one basis at the largest size every 32 cycles per channel
+  // one basis at the largest size every 512 (large) or 256 (small) cycles
   localparam int unsigned IntervalTarget = Small ? 256 : 512;
-
-  // Q^H entries may differ from the model by 2^-9 of full scale (2^17) in rows whose r_kk is at
-  // least 2^12, and by 2^20 / r_kk below that, because the error of a row grows as 1 / r_kk.
-  // That allows about 8 LSB of rounding in the 20-bit residuals. Rows with r_kk below 64 are
-  // checked for r_kk, the valid flag and the rank only. r_kk may differ by 2^-10 of its value
-  // plus 16.
-  localparam real QhTolerance = 256.0;
-  localparam real QhToleranceRdiag = 4096.0;
-  localparam real QhCheckedRdiag = 64.0;
-  localparam real RdiagRelTolerance = 1.0 / 1024.0;
-  localparam real RdiagAbsTolerance = 16.0;
 
   class qr_case;
     int unsigned tag;
@@ -30,15 +19,15 @@ module tb_qr;
     int unsigned fault;
     bit back_to_back;
     bit gaps;
-    bit check_rank;
+    bit clear_mid;
     int unsigned rank;
     string name;
     int basis_re[$];
     int basis_im[$];
-    real rdiag[$];
+    int unsigned rdiag[$];
     bit kept[$];
-    real qh_re[$];
-    real qh_im[$];
+    int qh_re[$];
+    int qh_im[$];
 
     function hd_job_t token();
       hd_job_t job;
@@ -53,17 +42,19 @@ module tb_qr;
     endfunction
 
     function int unsigned beats();
+      if (clear_mid) return 0;
       return (fault != 0) ? 1 : num_basis;
     endfunction
   endclass
 
   class qr_beat;
     hd_job_t job;
-    hd_cplx20_t [NumCh-1:0] row;
+    hd_cplx_qh_t [NumCh-1:0] row;
     logic [QrW-1:0] rdiag;
     logic row_valid;
     logic first;
     logic last;
+    longint unsigned cycle;
   endclass
 
   logic clk = 1'b0;
@@ -73,14 +64,14 @@ module tb_qr;
   logic row_valid;
   logic row_ready;
   hd_job_t row_job;
-  hd_cplx20_t [NumBasis-1:0] row;
+  hd_cplx_qr_t [NumBasis-1:0] row;
   logic row_first;
   logic row_last;
 
   logic qh_valid;
   logic qh_ready;
   hd_job_t qh_job;
-  hd_cplx20_t [NumCh-1:0] qh_row;
+  hd_cplx_qh_t [NumCh-1:0] qh_row;
   logic [QrW-1:0] qh_rdiag;
   logic qh_row_valid;
   logic qh_first;
@@ -120,19 +111,8 @@ module tb_qr;
   int unsigned checked_rows = 0;
   bit full_rate = 1'b0;
   bit done = 1'b0;
-  real worst_qh = 0.0;
-  real worst_rdiag = 0.0;
-
-  // error figures over the scene cases, and the largest r_kk of an exactly dependent column
-  localparam real ResidueRdiag = 0.5;
-  real scene_sum[2] = '{0.0, 0.0};
-  real scene_max[2] = '{0.0, 0.0};
-  int unsigned scene_count[2] = '{0, 0};
-  real scene_rdiag_sum = 0.0;
-  real scene_rdiag_max = 0.0;
-  int unsigned scene_rdiag_count = 0;
-  int unsigned worst_residue = 0;
-  int unsigned residue_rows = 0;
+  int unsigned checked_cases = 0;
+  longint unsigned worst_latency = 0;
   int unsigned seed;
 
   longint unsigned held_cycles = 0;
@@ -147,14 +127,17 @@ module tb_qr;
   task automatic load_cases(string path);
     int fd;
     int count;
+    int parsed;
     string kind;
     qr_case item;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
     forever begin
       count = $fscanf(fd, "%s", kind);
-      if (count != 1 || kind == "end") break;
+      if (count != 1) $fatal(1, "%s ends without its end line", path);
+      if (kind == "end") break;
       item = new();
+      parsed = 0;
       count = $fscanf(
           fd,
           "%d %d %d %d %d %d %d %d %d %d %s",
@@ -166,33 +149,43 @@ module tb_qr;
           item.fault,
           item.back_to_back,
           item.gaps,
-          item.check_rank,
+          item.clear_mid,
           item.rank,
           item.name
       );
+      parsed += count;
       for (int i = 0; i < item.num_ch; i++) begin
-        count = $fscanf(fd, "%s", kind);
+        parsed += $fscanf(fd, "%s", kind);
         for (int k = 0; k < item.num_basis; k++) begin
           int re;
           int im;
-          count = $fscanf(fd, "%d %d", re, im);
+          parsed += $fscanf(fd, "%d %d", re, im);
           item.basis_re.push_back(re);
           item.basis_im.push_back(im);
         end
       end
       for (int k = 0; k < item.num_basis; k++) begin
-        real rdiag;
-        int  kept;
-        count = $fscanf(fd, "%s %f %d", kind, rdiag, kept);
+        int unsigned rdiag;
+        int kept;
+        parsed += $fscanf(fd, "%s %d %d", kind, rdiag, kept);
         item.rdiag.push_back(rdiag);
         item.kept.push_back(kept != 0);
         for (int n = 0; n < item.num_ch; n++) begin
-          real re;
-          real im;
-          count = $fscanf(fd, "%f %f", re, im);
+          int re;
+          int im;
+          parsed += $fscanf(fd, "%d %d", re, im);
           item.qh_re.push_back(re);
           item.qh_im.push_back(im);
         end
+      end
+      if (parsed != 11 + item.num_ch * (1 + 2 * item.num_basis)
+          + item.num_basis * (3 + 2 * item.num_ch)) begin
+        $fatal(1, "%s: case %s is not complete", path, item.name);
+      end
+      if (item.floor != RankFloorReset) begin
+        $error("%s: floor %0d in the case file, RANK_FLOOR resets to %0d", item.name, item.floor,
+               RankFloorReset);
+        errors++;
       end
       cases.push_back(item);
     end
@@ -209,7 +202,7 @@ module tb_qr;
   endtask
 
   task automatic send_row(qr_case item, int unsigned index, bit last);
-    hd_cplx20_t [NumBasis-1:0] data;
+    hd_cplx_qr_t [NumBasis-1:0] data;
     data = '0;
     if (item.fault == 0) begin
       for (int k = 0; k < item.num_basis; k++) begin
@@ -240,6 +233,24 @@ module tb_qr;
         while (stage_mon.busy) @(posedge clk);
       end
       full_rate = item.back_to_back;
+
+      // engine reset with half a basis in the array and nothing older left in it
+      if (item.clear_mid) begin
+        idle_row();
+        while (checked_cases < c) @(posedge clk);
+        for (int i = 0; i < rows / 2; i++) send_row(item, i, 1'b0);
+        idle_row();
+        repeat ($urandom_range(1, 40)) @(posedge clk);
+        clear <= 1'b1;
+        @(posedge clk);
+        clear <= 1'b0;
+        @(negedge clk);
+        if (stage_mon.busy || qh_valid || !row_ready) begin
+          fail(item, "array not idle after the clear");
+        end
+        continue;
+      end
+
       for (int i = 0; i < rows; i++) begin
         send_row(item, i, i == rows - 1);
         if (item.gaps && ($urandom_range(3) == 0)) begin
@@ -287,6 +298,7 @@ module tb_qr;
       beat.row_valid = qh_row_valid;
       beat.first = qh_first;
       beat.last = qh_last;
+      beat.cycle = cycle;
       void'(beats.try_put(beat));
     end
   end
@@ -301,29 +313,28 @@ module tb_qr;
     end
   end
 
-  function automatic real abs_real(real value);
-    return (value < 0.0) ? -value : value;
-  endfunction
-
   task automatic fail(qr_case item, string what);
     $error("%s (tag %0d): %s", item.name, item.tag, what);
     errors++;
   endtask
 
-  task automatic check_case(qr_case item);
+  task automatic check_case(int unsigned index, qr_case item);
     qr_beat beat;
     for (int k = 0; k < item.beats(); k++) begin
       beats.get(beat);
       if (beat.job.tag != item.tag) fail(item, $sformatf("beat %0d has tag %0d", k, beat.job.tag));
       if (beat.first != (k == 0)) fail(item, $sformatf("first flag on beat %0d", k));
       if (beat.last != (k == item.beats() - 1)) fail(item, $sformatf("last flag on beat %0d", k));
+      if (item.back_to_back && beat.last && (beat.cycle - first_accept[index] > worst_latency)) begin
+        worst_latency = beat.cycle - first_accept[index];
+      end
       if (item.fault != 0) begin
         if (beat.job.fault != 8'(item.fault)) fail(item, "fault code changed");
         if (beat.row != '0 || beat.rdiag != '0 || beat.row_valid) fail(item, "fault beat not zero");
         continue;
       end
       check_row(item, k, beat);
-      if (beat.last && item.check_rank) begin
+      if (beat.last) begin
         if (beat.job.rank != 4'(item.rank)) begin
           fail(item, $sformatf("rank %0d, expected %0d", beat.job.rank, item.rank));
         end
@@ -332,65 +343,24 @@ module tb_qr;
     end
   endtask
 
-  task automatic scene_entry(int unsigned group, real error);
-    scene_sum[group] += error * error;
-    scene_count[group]++;
-    if (abs_real(error) > scene_max[group]) scene_max[group] = abs_real(error);
-  endtask
-
+  // every field is compared exactly with the model
   task automatic check_row(qr_case item, int unsigned k, qr_beat beat);
-    real expected;
-    real error;
-    real limit;
-    bit  scene;
-    bit  kept;
-    scene = (item.name.substr(0, 4) == "scene");
-    expected = item.rdiag[k];
-    if (expected < ResidueRdiag) begin
-      residue_rows++;
-      if (beat.rdiag > worst_residue) worst_residue = beat.rdiag;
+    if (beat.rdiag != QrW'(item.rdiag[k])) begin
+      fail(item, $sformatf("row %0d r_kk %0d, expected %0d", k, beat.rdiag, item.rdiag[k]));
     end
-    error = abs_real(real'(beat.rdiag) - expected);
-    if (scene) begin
-      scene_rdiag_sum += error * error;
-      scene_rdiag_count++;
-      if (error > scene_rdiag_max) scene_rdiag_max = error;
-    end
-    limit = RdiagAbsTolerance + RdiagRelTolerance * expected;
-    if (error > limit) begin
-      fail(item, $sformatf("row %0d r_kk %0d, expected %.1f", k, beat.rdiag, expected));
-    end
-    if (expected >= QhToleranceRdiag && (error / expected > worst_rdiag)) begin
-      worst_rdiag = error / expected;
-    end
-    // a row whose r_kk lies within the r_kk tolerance of the floor may go either way
-    kept = item.kept[k];
-    if (abs_real(expected - real'(item.floor)) <= limit) begin
-      kept = beat.row_valid;
-    end else if (beat.row_valid != kept) begin
-      fail(item, $sformatf("row %0d valid %0d, expected %0d", k, beat.row_valid, kept));
+    if (beat.row_valid != item.kept[k]) begin
+      fail(item, $sformatf("row %0d valid %0d, expected %0d", k, beat.row_valid, item.kept[k]));
     end
     for (int n = 0; n < NumCh; n++) begin
-      if (n >= item.num_ch || !kept) begin
-        if (beat.row[n] != '0) fail(item, $sformatf("row %0d entry %0d not zero", k, n));
-        continue;
+      hd_cplx_qh_t expected;
+      expected = '0;
+      if (n < item.num_ch) begin
+        expected.re = QhW'(item.qh_re[k*item.num_ch+n]);
+        expected.im = QhW'(item.qh_im[k*item.num_ch+n]);
       end
-      if (expected < QhCheckedRdiag) continue;
-      if (scene) begin
-        scene_entry(expected < QhToleranceRdiag,
-                    real'(beat.row[n].re) - item.qh_re[k*item.num_ch+n]);
-        scene_entry(expected < QhToleranceRdiag,
-                    real'(beat.row[n].im) - item.qh_im[k*item.num_ch+n]);
-      end
-      error = abs_real(real'(beat.row[n].re) - item.qh_re[k*item.num_ch+n]);
-      if (abs_real(real'(beat.row[n].im) - item.qh_im[k*item.num_ch+n]) > error) begin
-        error = abs_real(real'(beat.row[n].im) - item.qh_im[k*item.num_ch+n]);
-      end
-      if (error > worst_qh && expected >= QhToleranceRdiag) worst_qh = error;
-      if (error > QhTolerance * QhToleranceRdiag / ((expected < QhToleranceRdiag)
-                                                    ? expected : QhToleranceRdiag)) begin
+      if (beat.row[n] != expected) begin
         fail(item, $sformatf(
-             "row %0d entry %0d is (%0d, %0d), expected (%.1f, %.1f)",
+             "row %0d entry %0d is (%0d, %0d), expected (%0d, %0d)",
              k,
              n,
              $signed(
@@ -399,8 +369,12 @@ module tb_qr;
              $signed(
                  beat.row[n].im
              ),
-             item.qh_re[k*item.num_ch+n],
-             item.qh_im[k*item.num_ch+n]
+             $signed(
+                 expected.re
+             ),
+             $signed(
+                 expected.im
+             )
              ));
       end
     end
@@ -408,7 +382,10 @@ module tb_qr;
   endtask
 
   task automatic check_all();
-    foreach (cases[c]) check_case(cases[c]);
+    foreach (cases[c]) begin
+      check_case(c, cases[c]);
+      checked_cases++;
+    end
   endtask
 
   // initiation interval over the back-to-back jobs, skipping the first
@@ -447,20 +424,12 @@ module tb_qr;
     report_interval();
     $display("tb_qr: %0d cases, %0d rows, %0d cycles with a basis row held at the input",
              cases.size(), checked_rows, held_cycles);
-    $display("tb_qr: worst Q^H error %.1f LSB of 2^17 (%.2e of full scale), worst r_kk error %.2e",
-             worst_qh, worst_qh / 131072.0, worst_rdiag);
-    for (int group = 0; group < 2; group++) begin
-      $display(
-          "tb_qr: scenes, rows with r_kk %s 4096: Q^H error rms %.2f, max %.1f LSB over %0d parts",
-          (group == 0) ? "at least" : "below",
-          $sqrt(scene_sum[group] / ((scene_count[group] == 0) ? 1 : scene_count[group])),
-          scene_max[group], scene_count[group]);
+    $display("tb_qr: array latency %0d cycles from the first basis row to the last row of Q^H",
+             worst_latency);
+    if (worst_latency == 0) begin
+      $error("no latency measured");
+      errors++;
     end
-    $display("tb_qr: scenes, r_kk error rms %.2f, max %.2f over %0d rows",
-             $sqrt(scene_rdiag_sum / ((scene_rdiag_count == 0) ? 1 : scene_rdiag_count)),
-             scene_rdiag_max, scene_rdiag_count);
-    $display("tb_qr: largest r_kk of an exactly dependent column %0d over %0d rows", worst_residue,
-             residue_rows);
     if (errors == 0) begin
       $display("tb_qr: PASS");
     end else begin
