@@ -15,7 +15,7 @@ module hd_match
   input logic qh_valid_i,
   output logic qh_ready_o,
   input hd_job_t qh_job_i,
-  input hd_cplx20_t [Cfg.NumCh-1:0] qh_row_i,
+  input hd_cplx_qh_t [Cfg.NumCh-1:0] qh_row_i,
   // verilator lint_off UNUSEDSIGNAL
   // scoring needs only the row valid flag, which already carries the floor decision on r_kk
   input logic [QrW-1:0] qh_rdiag_i,
@@ -56,12 +56,14 @@ module hd_match
   localparam int unsigned ChW = 5;
 
   // arithmetic widths
-  localparam int unsigned ProdW = QrW + SampleW;
+  localparam int unsigned ProdW = QhW + SampleW;
   localparam int unsigned CplxW = ProdW + 1;
   localparam int unsigned LaneLevels = $clog2(Elems);
   localparam int unsigned SumW = CplxW + LaneLevels;
   localparam int unsigned AccW = SumW + $clog2(WordsPerCw);
-  localparam int unsigned AccShift = 12;
+  localparam int unsigned ScoreShift = 2 * QhW - 4;
+  localparam int unsigned SquareDrop = 12;
+  localparam int unsigned AccShift = (ScoreShift - SquareDrop) / 2;
   localparam int unsigned HighW = 24;
   localparam int unsigned SquareW = 2 * HighW - 1;
   localparam int unsigned RowLevels = $clog2(Rows);
@@ -121,7 +123,7 @@ module hd_match
   logic [1:0][CwIdxW-1:0] half_last_cw_q;
   logic [1:0] half_nodata_q;
   logic [1:0][ChW-1:0] half_num_ch_q;
-  hd_cplx20_t [1:0][Rows-1:0][Cfg.NumCh-1:0] qbuf_q;
+  hd_cplx_qh_t [1:0][Rows-1:0][Cfg.NumCh-1:0] qbuf_q;
 
   logic fill_fire;
   logic [RowCountW-1:0] fill_row;
@@ -321,8 +323,8 @@ module hd_match
   end
 
   // operands, elements past the job's N are zeroed
-  logic signed [QrW-1:0] qh_re_q[Rows][Elems];
-  logic signed [QrW-1:0] qh_im_q[Rows][Elems];
+  logic signed [QhW-1:0] qh_re_q[Rows][Elems];
+  logic signed [QhW-1:0] qh_im_q[Rows][Elems];
   elem_t cw_re_q[Elems];
   elem_t cw_im_q[Elems];
 
@@ -401,14 +403,17 @@ module hd_match
     end
   end
 
-  // Score scale. Each accumulator is split into acc = high * 2^12 + low, with high saturated
-  // to 24 bits, and |acc|^2 is taken as high^2 * 2^24 + 2 * high * low * 2^12. That leaves out
-  // only low^2, below 2^-12 of a score LSB. Both terms are rounded to a quarter LSB, so the
-  // score is the sum of |acc_k|^2 / 2^36 over the valid rows to within half an LSB per row.
-  // A row of norm 2^17 against a codeword of 16 full-scale elements lands just below 2^32.
+  // Score scale. A unit row of Q^H has norm 2^(QhW-3), and the score of a row is
+  // |acc|^2 / 2^ScoreShift, which keeps the score of a unit row at |u^H a|^2 / 4 whatever
+  // QhW is. Each accumulator is split into acc = high * 2^AccShift + low, with high saturated
+  // to 24 bits, so that high^2 lies 12 bits below the score LSB, and |acc|^2 is taken as
+  // high^2 * 2^(2 AccShift) + 2 * high * low * 2^AccShift. That leaves out only low^2, below
+  // 2^-12 of a score LSB. Both terms are rounded to a quarter LSB, so the score is the sum
+  // of |acc_k|^2 / 2^ScoreShift over the valid rows to within half an LSB per row. A unit row
+  // against a codeword of 16 full-scale elements lands just below 2^32.
   localparam int unsigned FracBits = 2;
-  localparam int unsigned SquareShift = AccShift - FracBits;
-  localparam int unsigned CrossShift = 2 * AccShift - 1 - FracBits;
+  localparam int unsigned SquareShift = SquareDrop - FracBits;
+  localparam int unsigned CrossShift = ScoreShift - AccShift - 1 - FracBits;
   localparam int unsigned CrossW = HighW + AccShift + 1;
   localparam int unsigned TermW = SquareW - SquareShift + 1;
   localparam int unsigned MagW = TermW + 1;

@@ -2,7 +2,9 @@
 """Codebook, Q^H rows and expected scores for the match engine smoke test."""
 
 import argparse
+import re
 from fractions import Fraction
+from pathlib import Path
 
 import numpy as np
 
@@ -14,14 +16,32 @@ BUILDS = {
 FAULT_NONE = 0x00
 FAULT_SNAP_CRC = 0x21
 FAULT_ECC_UNCORR = 0x42
-QH_SCALE = 2**17
-ACC_SHIFT = 12
 HIGH_W = 24
+SQUARE_DROP = 12
 FRAC_BITS = 2
-SQUARE_SHIFT = ACC_SHIFT - FRAC_BITS
-CROSS_SHIFT = 2 * ACC_SHIFT - 1 - FRAC_BITS
-SCORE_SHIFT = 36
 SCORE_MAX = 2**32 - 1
+
+
+class Scale:
+    """Fixed-point constants of the score for Q^H parts of qh_width bits."""
+
+    def __init__(self, qh_width):
+        self.qh_width = qh_width
+        self.qh_unit = 2**(qh_width - 3)
+        self.qh_max = 2**(qh_width - 1) - 1
+        self.score_shift = 2 * qh_width - 4
+        self.acc_shift = (self.score_shift - SQUARE_DROP) // 2
+        self.square_shift = SQUARE_DROP - FRAC_BITS
+        self.cross_shift = self.score_shift - self.acc_shift - 1 - FRAC_BITS
+
+
+def package_qh_width(root):
+    """QhW as the package defines it."""
+    text = (root / "rtl" / "pkg" / "hd_pkg.sv").read_text(encoding="ascii")
+    match = re.search(r"localparam\s+int\s+unsigned\s+QhW\s*=\s*(\d+)\s*;", text)
+    if match is None:
+        raise SystemExit("match_model: QhW not found in hd_pkg.sv")
+    return int(match.group(1))
 
 
 def codebook(build, rng):
@@ -38,7 +58,7 @@ def codebook(build, rng):
     return banks
 
 
-def basis_rows(build, rng, num_ch, num_basis, banks, bank):
+def basis_rows(build, scale, rng, num_ch, num_basis, banks, bank):
     """Q^H of a few sources from the bank's own codewords plus noise, scaled and rounded."""
     sources = rng.integers(0, build["codewords"], int(rng.integers(1, num_basis + 1)))
     snapshots = 32
@@ -50,10 +70,10 @@ def basis_rows(build, rng, num_ch, num_basis, banks, bank):
     block = signal @ amplitudes + noise
     covariance = block @ block.conj().T
     q_matrix, _ = np.linalg.qr(covariance[:, :num_basis])
-    qh = np.round(q_matrix.conj().T * QH_SCALE)
+    qh = np.round(q_matrix.conj().T * scale.qh_unit)
     rows = np.zeros((num_basis, build["channels"]), dtype=complex)
-    rows[:, :num_ch] = np.clip(qh.real, -2**19, 2**19 - 1) + 1j * np.clip(
-        qh.imag, -2**19, 2**19 - 1)
+    rows[:, :num_ch] = np.clip(qh.real, -scale.qh_max - 1, scale.qh_max) + 1j * np.clip(
+        qh.imag, -scale.qh_max - 1, scale.qh_max)
     return rows
 
 
@@ -61,11 +81,12 @@ def rounded_shift(value, shift):
     return (value + (1 << (shift - 1))) >> shift
 
 
-def square_term(value):
-    """value^2 / 2^36 in quarter LSBs, from the high part of value and its cross product."""
-    high = min(max(value >> ACC_SHIFT, -(1 << (HIGH_W - 1))), (1 << (HIGH_W - 1)) - 1)
-    low = value & ((1 << ACC_SHIFT) - 1)
-    return rounded_shift(high * high, SQUARE_SHIFT) + rounded_shift(high * low, CROSS_SHIFT)
+def square_term(scale, value):
+    """value^2 in quarter score LSBs, from the high part of value and its cross product."""
+    high = min(max(value >> scale.acc_shift, -(1 << (HIGH_W - 1))), (1 << (HIGH_W - 1)) - 1)
+    low = value & ((1 << scale.acc_shift) - 1)
+    return (rounded_shift(high * high, scale.square_shift) +
+            rounded_shift(high * low, scale.cross_shift))
 
 
 def inner_products(rows, row_valid, codeword, num_ch):
@@ -84,18 +105,18 @@ def inner_products(rows, row_valid, codeword, num_ch):
     return products
 
 
-def score(rows, row_valid, codeword, num_ch):
+def score(scale, rows, row_valid, codeword, num_ch):
     """The documented fixed-point score, in exact integer arithmetic."""
     total = 0
     for acc_re, acc_im in inner_products(rows, row_valid, codeword, num_ch):
-        total += square_term(acc_re) + square_term(acc_im)
+        total += square_term(scale, acc_re) + square_term(scale, acc_im)
     return min(max(rounded_shift(total, FRAC_BITS), 0), SCORE_MAX)
 
 
-def exact_score(rows, row_valid, codeword, num_ch):
-    """The sum of |q_k^H a|^2 / 2^36 without rounding or saturation."""
+def exact_score(scale, rows, row_valid, codeword, num_ch):
+    """The sum of |q_k^H a|^2 / 2^(2 QhW - 4) without rounding or saturation."""
     total = sum(re * re + im * im for re, im in inner_products(rows, row_valid, codeword, num_ch))
-    return Fraction(total, 2**SCORE_SHIFT)
+    return Fraction(total, 2**scale.score_shift)
 
 
 def main():
@@ -103,8 +124,12 @@ def main():
     parser.add_argument("build", choices=sorted(BUILDS))
     parser.add_argument("out_dir")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--qh-width", type=int, default=None,
+                        help="width of the Q^H parts, QhW of the package by default")
     args = parser.parse_args()
     build = BUILDS[args.build]
+    qh_width = args.qh_width or package_qh_width(Path(__file__).resolve().parents[3])
+    scale = Scale(qh_width)
     rng = np.random.default_rng(args.seed)
     banks = codebook(build, rng)
     channels = build["channels"]
@@ -146,7 +171,7 @@ def main():
     worst_error = Fraction(0)
     worst_gap = None
     with open(f"{args.out_dir}/jobs.txt", "w", encoding="ascii") as out:
-        out.write(f"{len(plan)}\n")
+        out.write(f"{len(plan)} {qh_width}\n")
         for tag, (num_ch, num_basis, cw_count, bank, fault, held, ecc_read, phase) in enumerate(plan):
             if fault != FAULT_NONE:
                 out.write(f"{tag} {num_ch} {num_basis} {cw_count} {bank} {fault} {held} "
@@ -155,12 +180,12 @@ def main():
                 out.write("0\n")
                 continue
             if phase == 3:
-                # rows at the full 20-bit range drive the rounding and the score into saturation
+                # rows at the full range drive the rounding and the score into saturation
                 picks = banks[bank][np.arange(num_basis) * 7][:, :num_ch]
                 rows = np.zeros((num_basis, channels), dtype=complex)
-                rows[:, :num_ch] = np.round(np.conj(picks) / 32767 * (2**19 - 1))
+                rows[:, :num_ch] = np.round(np.conj(picks) / 32767 * scale.qh_max)
             else:
-                rows = basis_rows(build, rng, num_ch, num_basis, banks, bank)
+                rows = basis_rows(build, scale, rng, num_ch, num_basis, banks, bank)
             row_valid = [1] * num_basis
             if num_basis > 2:
                 drop = int(rng.integers(0, num_basis))
@@ -172,20 +197,23 @@ def main():
             for row, valid in zip(rows, row_valid):
                 parts = [f"{int(v.real)} {int(v.imag)}" for v in row]
                 out.write(" ".join(parts) + f" {valid}\n")
-            scores = [score(rows, row_valid, banks[bank][c], num_ch) for c in range(cw_count)]
+            scores = [score(scale, rows, row_valid, banks[bank][c], num_ch)
+                      for c in range(cw_count)]
             out.write(" ".join(str(s) for s in scores) + "\n")
             if phase == 3:
                 continue
-            exact = [exact_score(rows, row_valid, banks[bank][c], num_ch) for c in range(cw_count)]
+            exact = [exact_score(scale, rows, row_valid, banks[bank][c], num_ch)
+                     for c in range(cw_count)]
             worst_error = max([worst_error] + [abs(s - e) for s, e in zip(scores, exact)])
             for c in range(1, cw_count - 1):
                 if exact[c - 1] < exact[c] > exact[c + 1]:
                     gap = min(exact[c] - exact[c - 1], exact[c] - exact[c + 1])
                     worst_gap = gap if worst_gap is None else min(worst_gap, gap)
 
-    # rows at the full 20-bit range saturate on purpose and are left out of the figures
-    print(f"match_model: worst score error {float(worst_error):.2f} LSB against the exact "
-          f"sum of squares, smallest step from a peak to a neighbour {float(worst_gap or 0):.0f} LSB")
+    # rows at the full range saturate on purpose and are left out of the figures
+    print(f"match_model: QhW {qh_width}, worst score error {float(worst_error):.2f} LSB against "
+          f"the exact sum of squares, smallest step from a peak to a neighbour "
+          f"{float(worst_gap or 0):.0f} LSB")
 
 
 if __name__ == "__main__":

@@ -21,7 +21,7 @@ module tb_match;
     int unsigned phase;
     int unsigned beats;
     int unsigned expected_fault;
-    hd_cplx20_t [Cfg.NumCh-1:0] rows[$];
+    hd_cplx_qh_t [Cfg.NumCh-1:0] rows[$];
     bit row_valid[$];
     longint unsigned scores[$];
 
@@ -51,7 +51,7 @@ module tb_match;
   logic qh_valid;
   logic qh_ready;
   hd_job_t qh_job;
-  hd_cplx20_t [Cfg.NumCh-1:0] qh_row;
+  hd_cplx_qh_t [Cfg.NumCh-1:0] qh_row;
   logic [QrW-1:0] qh_rdiag;
   logic qh_row_valid;
   logic qh_first;
@@ -129,11 +129,14 @@ module tb_match;
   task automatic load_cases(string dir);
     int fd;
     int count;
+    int width;
     int code;
     $readmemh({dir, "/codebook.hex"}, cb_mem);
     fd = $fopen({dir, "/jobs.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/jobs.txt", dir);
-    code = $fscanf(fd, "%d", count);
+    code = $fscanf(fd, "%d %d", count, width);
+    if (code != 2 || width != QhW)
+      $fatal(1, "cases are for Q^H parts of %0d bits, not %0d", width, QhW);
     for (int n = 0; n < count; n++) begin
       job_case job = new();
       code = $fscanf(
@@ -152,14 +155,14 @@ module tb_match;
           job.expected_fault
       );
       for (int r = 0; r < job.beats; r++) begin
-        hd_cplx20_t [Cfg.NumCh-1:0] row;
+        hd_cplx_qh_t [Cfg.NumCh-1:0] row;
         int valid;
         for (int c = 0; c < Cfg.NumCh; c++) begin
           int re;
           int im;
           code = $fscanf(fd, "%d %d", re, im);
-          row[c].re = QrW'(re);
-          row[c].im = QrW'(im);
+          row[c].re = QhW'(re);
+          row[c].im = QhW'(im);
         end
         code = $fscanf(fd, "%d", valid);
         job.rows.push_back(row);
