@@ -9,9 +9,9 @@ task automatic check_reset_values();
   reg_check(RegBuild2, build2, '1, "BUILD2");
   reg_check(RegCtrl, 32'h0, 32'h3, "CTRL");
   reg_check(RegStatus, 32'h9, 32'hF, "STATUS");
-  reg_check(RegCredit, 32'h4, 32'hFFFF_000F, "CREDIT");
+  reg_check(RegCredit, ResetCredit, 32'hFFFF_000F, "CREDIT");
   reg_check(RegRankFrac, 32'h100, 32'hFFFF, "RANK_FRAC");
-  reg_check(RegRankFloor, 32'h20, 32'hF_FFFF, "RANK_FLOOR");
+  reg_check(RegRankFloor, ResetRankFloor, 32'hFF_FFFF, "RANK_FLOOR");
   reg_check(RegWatchdog, 32'h1_0000, 32'hFF_FFFF, "WATCHDOG");
   reg_check(RegRetry, 32'h3, 32'hF, "RETRY");
   reg_check(RegSkipLimit, 32'h10, 32'hFF, "SKIP_LIMIT");
@@ -117,10 +117,10 @@ task automatic check_access_rules();
 
   // refused values
   reg_write(RegCredit, 32'h0000_0000, 1'b1);
-  reg_check(RegCredit, 32'h4, 32'hFFFF_000F, "CREDIT after a refused write");
+  reg_check(RegCredit, ResetCredit, 32'hFFFF_000F, "CREDIT after a refused write");
   reg_write(RegCredit, 32'h0020_0003);
   reg_check(RegCredit, 32'h0020_0003, 32'hFFFF_000F, "CREDIT");
-  reg_write(RegCredit, 32'h0000_0004);
+  reg_write(RegCredit, ResetCredit);
   reg_write(RegOwnAlive, 32'h0, 1'b1);
   reg_check(RegOwnAlive, 32'h3E8, 32'hFF_FFFF, "OWN_ALIVE after a refused write");
   reg_write(ring_reg(1, OffRingSize), 32'h0, 1'b1);

@@ -16,12 +16,15 @@ module tb;
   typedef hd_axi128_req_t axi_req_t;
   typedef hd_axi128_rsp_t axi_rsp_t;
   localparam string BuildName = "small";
+  localparam logic [31:0] ResetCredit = 32'h5;
 `else
   localparam hd_cfg_t Cfg = HdCfgLarge;
   typedef hd_axi256_req_t axi_req_t;
   typedef hd_axi256_rsp_t axi_rsp_t;
   localparam string BuildName = "large";
+  localparam logic [31:0] ResetCredit = 32'h4;
 `endif
+  localparam logic [31:0] ResetRankFloor = 32'h10;
 
   localparam int unsigned BusBytes = Cfg.AxiDataW / 8;
   localparam int unsigned CodebookBytes = Cfg.BankCodewords * Cfg.NumCh * 4;

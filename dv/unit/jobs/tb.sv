@@ -6,9 +6,12 @@ module tb;
 
 `ifdef HD_SMALL
   localparam hd_cfg_t Cfg = HdCfgSmall;
+  localparam logic [31:0] ResetCredit = 32'h5;
 `else
   localparam hd_cfg_t Cfg = HdCfgLarge;
+  localparam logic [31:0] ResetCredit = 32'h4;
 `endif
+  localparam logic [31:0] ResetRankFloor = 32'h10;
 
   localparam int unsigned DataW = Cfg.AxiDataW;
   localparam int unsigned BusBytes = DataW / 8;
@@ -276,7 +279,7 @@ module tb;
     t.cw_count = 9'(d.cw_count);
     t.thr_frac = d.thr_frac;
     t.rank_frac = 16'h0100;
-    t.rank_floor = 20'h00020;
+    t.rank_floor = QrW'(ResetRankFloor);
   endfunction
 
   // place one descriptor and predict its token and snapshot read
@@ -761,9 +764,9 @@ module tb;
              });
     rd_check(RegBuild2, {8'(Cfg.MaxVirt), 8'(Cfg.MaxSnap), 16'(Cfg.BankCodewords)});
     rd_check(RegStatus, 32'h9);
-    rd_check(RegCredit, 32'h4);
+    rd_check(RegCredit, ResetCredit);
     rd_check(RegRankFrac, 32'h100);
-    rd_check(RegRankFloor, 32'h20);
+    rd_check(RegRankFloor, ResetRankFloor);
     rd_check(RegWatchdog, 32'h10000);
     rd_check(RegRetry, 32'h3);
     rd_check(RegSkipLimit, 32'h10);
@@ -778,7 +781,7 @@ module tb;
     wr(RegId, 32'h1, 1'b1);
     wr(ring_reg(0, OffCplProd), 32'h1, 1'b1);
     wr(RegCredit, 32'h0, 1'b1);
-    rd_check(RegCredit, 32'h4);
+    rd_check(RegCredit, ResetCredit);
     wr(ring_reg(0, OffRingSize), 32'h0, 1'b1);
     wr(ring_reg(0, OffRingSize), 32'h10, 1'b1);
     if (Cfg.NumBanks < 4) wr(RegCbCmd, 32'h8000_0003, 1'b1);
