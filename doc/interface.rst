@@ -216,9 +216,9 @@ Offset   Name             Access  Reset         Fields
 0x008    BUILD2           RO      build         [15:0] codewords per bank, [23:16] L max, [31:24] V max
 0x010    CTRL             RW      0             [0] ENABLE admission. [1] ENG_RESET: write 1 to start an engine reset, reads 1 until it ends
 0x014    STATUS           RO      9             [0] IN_SERVICE, [1] SAFE, [2] RESET_BUSY, [3] IDLE
-0x018    CREDIT           RW      4             [3:0] admission credit (0 refused), [31:16] fetch delay in cycles
+0x018    CREDIT           RW      build         [3:0] admission credit (0 refused, reset 4 large, 5 small), [31:16] fetch delay in cycles
 0x01C    RANK_FRAC        RW      100           [15:0] rank fraction (unsigned 0.16)
-0x020    RANK_FLOOR       RW      20            [19:0] absolute floor on r_kk
+0x020    RANK_FLOOR       RW      10            [23:0] absolute floor on r_kk
 0x024    WATCHDOG         RW      10000         [23:0] stage watchdog bound in cycles
 0x028    RETRY            RW      3             [3:0] record write retries
 0x02C    SKIP_LIMIT       RW      10            [7:0] skip count limit
@@ -441,15 +441,37 @@ Admission credit
 Every admitted job takes one credit, which it returns when it enters the match
 engine. The credit therefore limits the jobs between the start of their
 snapshot fetch and the start of their match pass. With the match engine
-saturated, a job starts its fetch 512 x C cycles before its match pass in the
-large build. Its front end needs up to about 464 cycles until the last
-snapshot beat (400 cycles of read latency and 65 beats) and about 1,300 cycles
-after it, so throughput needs 512 x C of at least about 1,764, which is C of at
-least 4. The latency from the last snapshot beat is about 512 x C - 164 at
-100-cycle reads plus 910 cycles of match, peak search and record, which is
-about 2,790 at C = 4 and 3,300 at C = 5. The reset value of CREDIT is
-therefore 4. The fetch delay makes admission wait the given number of cycles
-after each credit returns.
+saturated, a job starts its fetch C match passes before its own, which is
+512 x C cycles in the large build and 256 x C in the small build. The front
+end of the job must fit in that window, or the match engine waits for it. The
+table gives the front end at the target job of each build with 400-cycle
+reads. The verdict, hd_cond and hd_cov figures are the cycle budgets of those
+units, and the QR array latency, from its first basis row to its last Q^H
+row, is measured by the QR unit test of ``make test``.
+
+======================================  =====  =====
+Cycles                                  Large  Small
+======================================  =====  =====
+Fetch to the last snapshot beat         464    432
+Verdict, hd_cond and hd_cov             415    85
+QR array                                812    396
+Front end                               1,691  913
+Window at C = 4                         2,048  1,024
+Window at C = 5                         2,560  1,280
+======================================  =====  =====
+
+At C = 4 the large build has about 360 cycles of the window to spare. The
+small build has about 110, which the hand-off cycles between the units and the
+spread of the budget figures can use up, so it takes C = 5 and has about 370
+to spare. The large build cannot take C = 5, because the latency from the
+last snapshot beat is about 512 x C - 164 at 100-cycle reads plus 910 cycles
+of match, peak search and record, which is about 2,790 at C = 4 and 3,300 at
+C = 5. While the window holds the front end, this latency does not depend on
+the QR latency, since a longer front end only shortens the wait for the match
+engine. The small build has no latency target, and C = 5 adds 256 cycles to
+its latency. The reset value of CREDIT is therefore 4 in the large build and
+5 in the small build. The fetch delay makes admission wait the given number of
+cycles after each credit returns.
 
 Records and completion
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -672,8 +694,9 @@ vector of channels s to s + N - 1 enters the covariance.
 Basis. The covariance R is accumulated over all L x S vectors. With
 forward-backward averaging enabled the basis is ``B[i][k] = (R[i][k] +
 conj(R[N-1-i][N-1-k])) / 2`` for k below Kb, otherwise ``B[i][k] = R[i][k]``.
-B is scaled by a power of two so that its largest real or imaginary part lies
-in [2^15, 2^16), which does not change Q.
+B is multiplied by the power of two that brings its largest real or imaginary
+part into [2^19, 2^20), which does not change Q, and every part is then
+rounded to an integer, a half rounding up. The QR takes B in 24-bit words.
 
 Orthonormalization. Q and R come from the complex Givens QR of B, with every
 r_kk real and non-negative. A rotation whose input is exactly zero is the
@@ -682,7 +705,7 @@ identity. Column k is kept when r_kk is at least RANK_FLOOR
 exists for an exactly rank-deficient B (a zero channel, identical channels, an
 all-zero block), where the array leaves only rounding residue in r_kk. The
 largest residue seen on an exactly dependent column in the QR unit test's rank
-cases of both builds is 10, and the reset value 0x20 is twice that, rounded up
+cases of both builds is 8, and the reset value 0x10 is twice that, rounded up
 to a power of two. The rank is
 the number of columns with r_kk at least RANK_FLOOR and at least RANK_FRAC
 times the largest r_jj. The record's low-rank flag is set when the rank is

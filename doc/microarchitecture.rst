@@ -142,36 +142,62 @@ Datapath streams
 hd_cond emits, for every snapshot l and every subarray s in order, the vector
 ``x[l][s + n]`` for n below N, zero above. The token carries the block exponent.
 
-hd_cov emits the N rows of the basis B (N by Kb), entries past Kb zero.
+hd_cov emits the N rows of the basis B (N by Kb) in ``QrW``-bit words, entries
+past Kb zero. B is scaled so that its largest real or imaginary part lies at
+bit 19, four bits below the top of the 24-bit word.
 
 hd_qr emits the Kb rows of Q^H, each of N entries (zero past N), with r_kk in
 ``qh_rdiag_o`` and ``qh_row_valid_o`` set when r_kk is at least the absolute
-floor. Rows below the floor are zero. Q^H entries are scaled by 2^17, so a row
-of unit norm has norm 2^17, and r_kk is in the scale of B. Rank and
-``low_rank`` are valid on the last beat of a job.
+floor. Rows below the floor are zero. Q^H entries are 20-bit words (``QhW``),
+and a row of unit norm has norm 2^17. r_kk is a 24-bit word (``QrW``) in the
+scale of B. Rank and ``low_rank`` are valid on the last beat of a job.
 
 Each row processor of hd_qr holds three CORDIC pipelines (phase, real Givens
 and imaginary Givens) rather than two vectoring and three rotation
 pipelines. The boundary element is vectored in the phase and real pipelines,
 and every other element is rotated in the same pipelines by the stored
 direction bits, with the imaginary pipeline following the real one step for
-step, so every complex rotation is still three real CORDIC rotations. The
-written-back entry is forwarded to the next row, so each input row occupies
-``max(Kb + N, 24)`` cycles, which gives one basis every 384 cycles in the
-large build and every 192 in the small build. A vectoring applies the identity
-rotation only when both of its input parts are zero, and the floor acts on
-r_kk alone. The pipelines have no enable. The finished rows of a job go into
-one of two shadow banks, and a job's last basis row enters only when a bank
-is free for it, so no processor ever waits for hd_match. The token carries the rank (columns whose
-r_kk is at least the floor and at least the rank fraction of the largest r_jj)
-and ``low_rank`` (rank below Kb).
+step, so every complex rotation is still three real CORDIC rotations. A
+vectoring applies the identity rotation only when both of its input parts are
+zero, and the floor acts on r_kk alone. The pipelines have no enable. The
+finished rows of a job go into one of two shadow banks, and a job's last basis
+row enters only when a bank is free for it, so no processor ever waits for
+hd_match. The token carries the rank (columns whose r_kk is at least the floor
+and at least the rank fraction of the largest r_jj) and ``low_rank`` (rank
+below Kb).
 
-hd_match emits one score per codeword 0 to ``cw_count - 1`` in order. The
-square of each accumulator ``q_k^H a`` is formed as the numeric precision
-section below gives, summed over the valid rows and saturated to
+The basis rows, the residuals passed between processors, the stored rows and
+the CORDIC data path of hd_qr are 24-bit words, and identity columns enter at
+a quarter of full scale (2^21). A pipeline runs 22 micro-rotations
+(``CordicIters``), one per cycle, and two cycles of gain correction. Its
+outputs saturate after the last register, and every reader registers them. A
+micro-rotation forms both the sum and the difference of each pair and selects
+one with the direction bit afterwards, so the select never precedes an adder.
+Each adder also forms its upper quarter for both carries. Every entry of Q^H
+is rounded to nearest and saturated to 20 bits as it enters its shadow row.
+
+The written-back entry is forwarded to the next row, so each input row
+occupies ``max(Kb + N, 25)`` cycles (``CordicIters`` + 3). The results below
+come from ``make test`` (tests ``unit-qr-large`` and ``unit-qr-small``), with
+bases back to back at the largest size and hd_match always ready. The latency
+runs from the first basis row taken to the last row of Q^H taken.
+
+=====  ===================  =============
+Build  Initiation interval  Array latency
+=====  ===================  =============
+Large  400 cycles           812 cycles
+Small  200 cycles           396 cycles
+=====  ===================  =============
+
+hd_match takes the rows of Q^H in ``QhW``-bit parts, in which a unit row has
+norm 2^(QhW - 3). It emits one score per codeword 0 to ``cw_count - 1`` in
+order. The square of each accumulator ``q_k^H a`` is formed as the numeric
+precision section below gives, summed over the valid rows and saturated to
 ``2^32 - 1``. A score is therefore close to the sum of
-``|q_k^H a|^2 / 2^36``, and a source 40 dB below a full-scale one still scores
-about 4 x 10^5.
+``|q_k^H a|^2 / 2^(2 QhW - 4)`` (2^36 at ``QhW`` = 20), which keeps the score
+of a unit row at the interface specification's ``|u^H a|^2 / 4`` for any
+``QhW``, and a source 40 dB below a full-scale one still scores about
+4 x 10^5.
 
 hd_peak reports up to ``num_angles`` peaks ordered by score, highest first,
 the lower index first on a tie. A job of rank zero reports none. The offset
