@@ -300,7 +300,7 @@ module hd_cb
 
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    load_req_valid_i && !load_req_ready_o |=> load_req_valid_i && $stable(
+    !clear_i && load_req_valid_i && !load_req_ready_o |=> load_req_valid_i && $stable(
       load_req_bank_i
   ));
 

@@ -97,7 +97,7 @@ module hd_divider #(
 
   a_out_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+    !clear_i && out_valid_o && !out_ready_i |=> out_valid_o && $stable(
       quot_o
   ));
 `endif

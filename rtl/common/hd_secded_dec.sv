@@ -112,19 +112,22 @@ module hd_secded_dec #(
   a_flags_need_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (corr_o || uncorr_o) |-> valid_o);
 
+  // A clear acts on the edge where disable iff already sees it low, so every attempt that
+  // expects a word to move on also requires no clear at its first edge.
   a_clean_word_passes :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    valid_i && (recomputed == check_i) |=> ##1 valid_o && !corr_o && !uncorr_o &&
+    !clear_i && valid_i && (recomputed == check_i) |=> ##1 valid_o && !corr_o && !uncorr_o &&
       (data_o == $past(
       data_i, 2
   )));
 
   a_even_syndrome_uncorrectable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    valid_q && (syndrome_q != '0) && !(^syndrome_q) |=> uncorr_o);
+    !clear_i && valid_q && (syndrome_q != '0) && !(^syndrome_q) |=> uncorr_o);
 
   a_correction_one_bit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) valid_q |=> $countones(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    !clear_i && valid_q |=> $countones(
       data_o ^ $past(data_q)
   ) <= (corr_o ? 1 : 0));
 `endif

@@ -426,7 +426,7 @@ module hd_jobs
 
   a_rd_cmd_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
-    rd_cmd_valid_o && !rd_cmd_ready_i |=> rd_cmd_valid_o && $stable(
+    !clear && rd_cmd_valid_o && !rd_cmd_ready_i |=> rd_cmd_valid_o && $stable(
       rd_cmd_o
   ));
 
