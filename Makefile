@@ -6,8 +6,11 @@ LARGE_TOP := hd_doa
 SMALL_TOP := hd_doa_small
 LINT_CFG := rtl/lint.vlt
 
-include tools/tools.mk
 include tools/synth.mk
+include tools/tools.mk
+
+# cell models for the gate-level test (make gate)
+GATE_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v))
 
 .PHONY: all ci lint lint-verilator lint-slang test elab model mutants formal coverage accuracy \
 	accuracy-small accuracy-large clean

@@ -21,7 +21,10 @@ of the measurement tests (2,000 by default), and ``PLUSARGS`` passes further
 plusargs. Verilator runs with ``--assert``, ``--x-assign unique``,
 ``--x-initial unique`` and ``+verilator+rand+reset+2``. Another simulator is
 called through the variable ``SIM_CMD_<name>`` with the file list, the seed and
-the plusargs. The list of tests and builds is ``dv/tests.txt``.
+the plusargs. The list of tests and builds is ``dv/tests.txt``. With
+``NETLIST`` set to a netlist of the small build and ``CELL_MODELS`` to the cell
+model files, ``dv/run.sh`` runs the test on the netlist in
+``build/gate/small`` (see Gate-level test).
 
 With ``COVERAGE=1`` the Verilator build adds line, branch and user coverage,
 is placed in ``build/cov/BUILD`` and writes one coverage file per test and
@@ -66,11 +69,12 @@ The memory model can also send stray beats, each counted as a marked beat:
 A stray R beat carries random data and a random RLAST. The ID is chosen among
 those that the design has used on that channel, or is fixed by the test.
 
-The safety manager flags a fault pair code other than 2'b01 and 2'b10 and any
-unknown value on an output. After each injected corruption it measures the
-cycles from the marked beat (the header beat for ID, length and counter
-faults, the last beat for a CRC fault, the error beat for SLVERR) to the fault
-pair leaving idle, and fails above 32.
+The safety manager flags a fault pair code other than 2'b01 and 2'b10, and
+an unknown control output at any edge from the first one after a reset (see
+Gate-level test). After each injected corruption it measures the cycles from
+the marked beat (the header beat for ID, length and counter faults, the last
+beat for a CRC fault, the error beat for SLVERR) to the fault pair leaving
+idle, and fails above 32.
 
 The host recovers a ring after a reset by scanning its completion ring
 forward from its own consumer index and expected record counter. It stops at
@@ -305,6 +309,64 @@ write back-pressure moves a single record time by up to a few tens of cycles,
 which would move a rate taken from the first and last records alone by up to
 0.06 cycles. The fit resolves the rate to about 0.001 cycles per record, so a
 rate above the target plus 0.001 (two cycles over 2,000 jobs) fails.
+
+Gate-level test
+---------------
+
+``make gate`` runs ``frame`` on the synthesized netlist of the small build
+(top ``hd_doa_small`` in ``build/syn/hd_doa_small``), and synthesizes the
+small build first when the netlist is missing or older than the RTL. The
+simulator runs the netlist in four states from X, with the cell models of the
+PDK and their timing paths and checks off. The testbench is the top-level one
+with ``HD_NETLIST`` defined (file list ``dv/gate/hd_gate.f``). In that mode it
+instantiates ``hd_doa_small`` and takes the outputs of the netlist 1 ns after
+each clock edge, because the flops of the cell models change in the same
+step as the edge. The memory macros have no usable simulation model, so
+``dv/gate`` holds behavioral models of the four that the netlist uses
+(``fakeram7_128x64``, ``fakeram_256x128``, ``fakeram7_256x32`` and
+``fakeregfile_128x64``). They are stricter than the RTL memory model, as
+Memory macros (Differences from the behavioral model) describes.
+
+Every test, in the RTL and on the netlist, checks the control outputs after
+each reset. From the first clock edge after ``rst_ni`` is released, the test
+fails when any of the following is X or Z:
+
+======================  ==================================================
+Interface               Outputs
+======================  ==================================================
+APB                     ``pready``, ``pslverr``
+AXI                     ``arvalid``, ``rready``, ``awvalid``, ``wvalid``,
+                        ``wlast``, ``bready``
+Safety and interrupts   ``fault_pair_o``, ``irq_done_o``, ``irq_error_o``
+Own alive counter       ``own_alive_count_o``, ``own_alive_strobe_o``
+======================  ==================================================
+
+While ``rst_ni`` is asserted, ``pready``, ``arvalid``, ``awvalid`` and
+``wvalid`` must be 0. The testbench prints the number of reset ends it
+checked, and a test in which no reset ended under the check fails. With the
+netlist's ``rst_ni`` held at X through the first reset, the check failed at
+the first edge after the release, as it must.
+
+The netlist mode leaves out what needs the design's hierarchy:
+
+* the design's own assertions, which synthesis removes,
+* the checkers of the formal properties, which are bound into hd_cond, hd_cb,
+  hd_e2e and hd_jobs,
+* the codebook backdoor (``flip_bit`` and ``peek``), so ``reload`` and
+  ``selftest`` fail in this mode.
+
+The netlist was synthesized from the RTL of this landing (369,577 cells,
+74,910 registers). Both runs passed at seed 1.
+
+=======  ==============================================  =============
+Test     Result                                          Run time
+=======  ==============================================  =============
+frame    Pass, 16 records, 1 reset end checked           95 s
+reset    Pass, 61 records, 6 reset ends checked          11 min
+=======  ==============================================  =============
+
+``make gate`` runs ``frame``. ``reset`` was run on the netlist by hand with
+``NETLIST`` and ``CELL_MODELS`` set as the target sets them.
 
 Coverage
 --------

@@ -11,8 +11,25 @@ build=$2
 simulator=${3:-verilator}
 seed=${SEED:-1}
 coverage=${COVERAGE:-0}
+netlist=${NETLIST:-}
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=$root/build/verif/$build
+if [ -n "$netlist" ]; then
+  # a synthesized netlist of the small build, with the cell models named in CELL_MODELS
+  if [ "$build" != small ] || [ "$simulator" = verilator ] || [ "$coverage" = 1 ]; then
+    echo "a netlist runs for the small build only, in a four-state simulator, without coverage" >&2
+    exit 2
+  fi
+  read -r -a cell_models <<< "${CELL_MODELS:-}"
+  if [ ${#cell_models[@]} -eq 0 ]; then
+    echo "FAIL $test_name $build (CELL_MODELS names no cell models)"
+    exit 1
+  fi
+  for file in "$netlist" "${cell_models[@]}"; do
+    [ -f "$file" ] || { echo "FAIL $test_name $build (missing $file)"; exit 1; }
+  done
+  out=$root/build/gate/$build
+fi
 cov_flags=()
 if [ "$coverage" = 1 ]; then
   if [ "$simulator" != verilator ]; then
@@ -53,14 +70,19 @@ esac
 # file list for the build, from the shipped lists only
 filelist=$out/files.f
 {
-  if [ "$build" = small ]; then
+  if [ -n "$netlist" ]; then
+    echo "-f dv/gate/hd_gate.f"
+    echo "$netlist"
+    for file in "${cell_models[@]}"; do echo "-v $file"; done
+  elif [ "$build" = small ]; then
     echo "+define+HD_SMALL"
     echo "-f rtl/hd_doa.f"
     echo "rtl/top/hd_doa_small.sv"
+    echo "-f dv/tb/hd_tb.f"
   else
     echo "-f rtl/hd_doa.f"
+    echo "-f dv/tb/hd_tb.f"
   fi
-  echo "-f dv/tb/hd_tb.f"
 } > "$filelist.$$"
 cmp -s "$filelist.$$" "$filelist" || mv "$filelist.$$" "$filelist"
 rm -f "$filelist.$$"

@@ -62,6 +62,17 @@ task automatic stop_traffic();
 endtask
 
 // codebook backdoor
+`ifdef HD_NETLIST
+// the netlist has no memory hierarchy to reach, so every test that flips or reads stored bits fails
+function automatic void cb_flip(int bank, int address, int index);
+  fail($sformatf("no backdoor into the netlist for bank %0d", bank));
+endfunction
+
+function automatic logic [511:0] cb_peek(int bank, int address);
+  fail($sformatf("no backdoor into the netlist for bank %0d", bank));
+  return '0;
+endfunction
+`else
 function automatic void cb_flip(int bank, int address, int index);
   case (bank)
     0: dut.u_cb.g_bank[0].u_ram.flip_bit(address, index);
@@ -79,6 +90,7 @@ function automatic logic [511:0] cb_peek(int bank, int address);
   endcase
   return word;
 endfunction
+`endif
 
 // data bits of a bank word as loaded, plain or with codewords reversed
 function automatic logic [511:0] cb_expected_data(int address, bit mirrored);

@@ -57,6 +57,43 @@ module tb;
   logic irq_done;
   logic irq_error;
 
+`ifdef HD_NETLIST
+  // The cell models run without delays, so their flops change in the same step as the clock
+  // edge. The outputs reach the testbench one nanosecond later to keep its sampling free of races.
+  localparam realtime NetlistOutputDelay = 1ns;
+
+  hd_apb_rsp_t apb_rsp_gate;
+  axi_req_t axi_req_gate;
+  logic [7:0] own_alive_count_gate;
+  logic own_alive_strobe_gate;
+  logic [1:0] fault_pair_gate;
+  logic irq_done_gate;
+  logic irq_error_gate;
+
+  assign #(NetlistOutputDelay) apb_rsp = apb_rsp_gate;
+  assign #(NetlistOutputDelay) axi_req = axi_req_gate;
+  assign #(NetlistOutputDelay) own_alive_count = own_alive_count_gate;
+  assign #(NetlistOutputDelay) own_alive_strobe = own_alive_strobe_gate;
+  assign #(NetlistOutputDelay) fault_pair = fault_pair_gate;
+  assign #(NetlistOutputDelay) irq_done = irq_done_gate;
+  assign #(NetlistOutputDelay) irq_error = irq_error_gate;
+
+  hd_doa_small dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .apb_req_i         (apb_req),
+      .apb_rsp_o         (apb_rsp_gate),
+      .axi_req_o         (axi_req_gate),
+      .axi_rsp_i         (axi_rsp),
+      .alive_strobe_i    (alive_strobe),
+      .alive_count_i     (alive_count),
+      .own_alive_count_o (own_alive_count_gate),
+      .own_alive_strobe_o(own_alive_strobe_gate),
+      .fault_pair_o      (fault_pair_gate),
+      .irq_done_o        (irq_done_gate),
+      .irq_error_o       (irq_error_gate)
+  );
+`else
   hd_doa #(
       .Cfg      (Cfg),
       .axi_req_t(axi_req_t),
@@ -76,6 +113,7 @@ module tb;
       .irq_done_o        (irq_done),
       .irq_error_o       (irq_error)
   );
+`endif
 
   hd_tb_axi_mem #(
       .DataW    (Cfg.AxiDataW),
@@ -155,32 +193,46 @@ module tb;
   int unsigned pair_faults = 0;
   bit check_outputs = 1;
 
+  logic [20:0] control_outputs;
+  int unsigned reset_ends_checked = 0;
+
+  assign control_outputs = {
+    fault_pair,
+    irq_done,
+    irq_error,
+    own_alive_count,
+    own_alive_strobe,
+    apb_rsp.pready,
+    apb_rsp.pslverr,
+    axi_req.ar_valid,
+    axi_req.r_ready,
+    axi_req.aw_valid,
+    axi_req.w_valid,
+    axi_req.w_last,
+    axi_req.b_ready
+  };
+
   always @(posedge clk) begin
     reset_age <= rst_n ? reset_age + 1 : 0;
+
+    // known from the first edge after every reset
+    if (rst_n && check_outputs) begin
+      if ($isunknown(control_outputs)) begin
+        fail($sformatf(
+             "unknown control output %b, %0d cycles after reset", control_outputs, reset_age));
+      end
+      if (reset_age == 0) reset_ends_checked++;
+    end
+
     if (rst_n && reset_age > 4 && check_outputs) begin
       if (fault_pair != FaultPairIdle && fault_pair != FaultPairFault) begin
         fail($sformatf("fault pair shows invalid code %b", fault_pair));
       end
-      if ($isunknown(
-              {
-                fault_pair,
-                irq_done,
-                irq_error,
-                own_alive_count,
-                own_alive_strobe,
-                apb_rsp.pready,
-                axi_req.ar_valid,
-                axi_req.aw_valid,
-                axi_req.w_valid,
-                axi_req.r_ready,
-                axi_req.b_ready
-              }
-          )) begin
-        fail("unknown value on an output");
-      end
     end
-    if (!rst_n && cycle > 3 && (apb_rsp.pready || axi_req.ar_valid || axi_req.aw_valid || axi_req.w_valid)) begin
-      fail("output active in reset");
+
+    if (!rst_n && cycle > 3 &&
+        ((apb_rsp.pready || axi_req.ar_valid || axi_req.aw_valid || axi_req.w_valid) !== 1'b0)) begin
+      fail("output active or unknown in reset");
     end
   end
 
@@ -712,6 +764,8 @@ module tb;
     repeat (100) @(posedge clk);
     // accuracy is a statistical target, so only the accuracy run judges it
     if (model != null) model.check_accuracy(name == "accuracy");
+    if (reset_ends_checked == 0) fail("no reset ended under the output check");
+    $display("%0d reset ends checked for unknown control outputs", reset_ends_checked);
     $display("%0d records checked, %0d write errors answered, %0d errors",
              model == null ? 0 : model.records_checked, write_errors_seen, error_count);
     if (error_count == 0) begin

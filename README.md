@@ -76,6 +76,7 @@ make mutants    # the planted-fault table, each fault applied to a copy and run 
 make test       # unit and top-level tests, closing with "N passed, N failed"
 make coverage   # line, branch and cover-point coverage of both builds from the top-level tests
 make test-4state # the top-level tests in the team simulator from a random start state (not in CI)
+make gate       # frame on the small build's netlist, four-state from X, outputs known after reset (not in CI)
 make model      # Rumur models of the read path and the checker pipeline (not in CI)
 make synth      # synthesis of both builds at 450 MHz (not in CI); make synth-unit UNIT=name for one unit
 ```
