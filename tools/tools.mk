@@ -2,18 +2,28 @@
 # Everything that names these tools stays in this folder.
 
 export SIM_CMD_poppy := $(abspath tools/sim_poppy.sh)
+export SIM_CMD_poppy_gate := $(abspath tools/sim_poppy_gate.sh)
 ELAB_TOOL = gatesyn
 ELAB_DIR = $(BUILD)/elab
 
 # warnings that fail the design check (SV-276: a read that can pass the end of an array)
 ELAB_FATAL = SV-276
 
-.PHONY: elab-large elab-small test-4state
+.PHONY: elab-large elab-small test-4state gate
 
 # top-level tests in the team simulator, four-state, outside CI
 test-4state:
 	for entry in $$(grep -v '^#' dv/tests.txt | tr ' ' ':'); do \
 	  bash dv/run.sh $${entry%%:*} $${entry##*:} poppy || status=1; done; exit $${status:-0}
+
+# the small build's netlist in the team simulator, four-state from X, outside CI
+GATE_NETLIST = $(SYNTH_DIR)/$(SMALL_TOP)/$(SMALL_TOP).v
+
+gate: $(GATE_NETLIST)
+	NETLIST=$(abspath $(GATE_NETLIST)) CELL_MODELS="$(GATE_CELLS)" bash dv/run.sh frame small poppy_gate
+
+$(GATE_NETLIST): $(SYNTH_SRCS) $(SYNTH_SDC) tools/synth.tcl
+	$(MAKE) $(SMALL_TOP).synth
 
 elab-large: ELAB_TOP = $(LARGE_TOP)
 elab-large: ELAB_FILES = -f $(RTL_F)
