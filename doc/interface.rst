@@ -832,6 +832,8 @@ Calibration write and a job using that set        The write is refused with pslv
 Self-test and ring admission                      A self-test that is a candidate is admitted first
 Self-test and a load of its bank                  A queued load keeps the self-test pending. A BUSY self-test makes the load wait
 Timer expiry and a PENDING or BUSY self-test      ST_OVERRUN + 1, nothing is queued
+Timer expiry and a write that clears ENABLE       The expiry is taken as in any other cycle, then the timer stops
+Timer expiry and an ST_INTERVAL write             The expiry is taken as in any other cycle, then the count restarts
 Count clear and a new event on that count         The count reads 1
 Setup register write and an expiry                The write takes effect and the self-test becomes pending with the new value
 CANCEL and an expiry in one cycle                 The pending self-test is withdrawn and the expiry makes a new one pending

@@ -128,9 +128,3 @@ Weaknesses
      - The small build's throughput has little margin. An intermediate
        version of the QR array gave 256.11 to 256.16 cycles per record at
        seeds 1 to 3, and the current one gives 256.000 at seed 1.
-   * - Self-test timer count
-     - With a 20,000-cycle interval, ``selftest`` counts 9 passes and no
-       overrun where the testbench expects 10 expiries, and its tolerance of
-       one accepts this. At a 500-cycle interval the totals are exact. Either
-       the window that the testbench counts ends before the tenth expiry is
-       reported, or an expiry is lost when ENABLE is cleared. Not investigated.

@@ -565,7 +565,6 @@ task automatic test_selftest();
   // one pass per expiry while every ring runs
   begin
     longint unsigned start;
-    int unsigned runs_before = selftest.runs();
     int unsigned interval = 20_000;
     logic [31:0] pass;
     int unsigned expiries;
@@ -574,18 +573,19 @@ task automatic test_selftest();
     start = cycle;
     st_control(1);
     start_traffic(200);
+    // the window ends halfway between two expiries, so its register accesses cannot move the count
     repeat (10 * interval + interval / 2) @(posedge clk);
     st_control(0);
-    expiries = (cycle - start) / interval;
+    expiries = int'((cycle - start) / interval);
     stop_traffic();
     wait_quiet();
     st_wait_idle("interval runs");
     reg_read(RegStPass, pass);
-    $display("self-test: %0d passes for %0d expiries with the rings running", pass - runs_before,
+    $display("self-test: %0d passes for %0d expiries with the rings running", pass - selftest.pass,
              expiries);
-    if (pass - runs_before < expiries - 1 || pass - runs_before > expiries + 1)
-      fail($sformatf("%0d passes for %0d expiries", pass - runs_before, expiries));
-    selftest.pass = pass;
+    if (pass - selftest.pass != expiries)
+      fail($sformatf("%0d passes for %0d expiries", pass - selftest.pass, expiries));
+    selftest.pass += expiries;
     st_check_counts("interval runs");
     st_check_reaction(StPass, 1, "interval runs");
     check_rings_done();
@@ -778,17 +778,16 @@ task automatic test_selftest();
     reg_write(RegStInterval, interval);
     start = cycle;
     st_control(1);
-    repeat (20_000) @(posedge clk);
+    repeat (40 * interval + interval / 2) @(posedge clk);
     st_control(0);
-    expiries = (cycle - start) / interval;
+    expiries = int'((cycle - start) / interval);
     st_wait_idle("overrun");
     reg_read(RegStOverrun, overrun);
     reg_read(RegStPass, pass);
     $display("self-test: %0d expiries, %0d passes, %0d overruns", expiries, pass - selftest.pass,
              overrun - selftest.overrun);
     if (overrun == selftest.overrun) fail("no overrun counted");
-    if (pass - selftest.pass + overrun - selftest.overrun < expiries - 1 ||
-        pass - selftest.pass + overrun - selftest.overrun > expiries + 1) begin
+    if (pass - selftest.pass + overrun - selftest.overrun != expiries) begin
       fail($sformatf(
            "%0d passes and %0d overruns for %0d expiries",
            pass - selftest.pass,

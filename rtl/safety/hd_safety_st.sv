@@ -200,7 +200,7 @@ module hd_safety_st
   logic [1:0] overrun_add;
 
   assign restart = interval_wr || (ctrl_wr && wdata_i[CtrlEnable] && !enable_q);
-  assign expiry = enable_q && !restart && (timer_q == interval_last_q);
+  assign expiry = enable_q && (timer_q == interval_last_q);
   assign trigger = ctrl_wr && wdata_i[CtrlTrigger] && !wdata_i[CtrlCancel];
   assign cancel = ctrl_wr && wdata_i[CtrlCancel] && pending_q && !admit_i;
   assign held = (pending_q && !cancel) || in_flight_q;

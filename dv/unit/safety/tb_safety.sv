@@ -1091,6 +1091,30 @@ module tb;
     reg_write(RegStCtrl, 32'h4);
     reg_expect(RegStStatus, st_status(0, 0, 0, 0));
     reg_write(RegStOverrun, 32'h0);
+
+    // an expiry in the cycle that clears ENABLE is taken, and the timer stops
+    reg_write(RegStCtrl, 32'h1);
+    start = cycle;
+    wait_until(start + 29);
+    reg_write(RegStCtrl, 32'h0);
+    reg_expect(RegStStatus, st_status(1, 0, 0, 0));
+    reg_write(RegStCtrl, 32'h4);
+    tick(2 * 30);
+    reg_expect(RegStStatus, st_status(0, 0, 0, 0));
+    reg_expect(RegStOverrun, 32'd0);
+
+    // an expiry in the cycle of an ST_INTERVAL write is taken, and the count restarts
+    reg_write(RegStCtrl, 32'h1);
+    start = cycle;
+    wait_until(start + 29);
+    reg_write(RegStInterval, 32'd40);
+    reg_expect(RegStStatus, st_status(1, 0, 0, 0));
+    wait_until(start + 62);
+    reg_expect(RegStOverrun, 32'd0);
+    wait_until(start + 70);
+    reg_expect(RegStOverrun, 32'd1);
+    reg_write(RegStCtrl, 32'h4);
+    reg_write(RegStOverrun, 32'h0);
     reg_write(RegStInterval, 32'd450_000);
     reg_expect(RegFaultStatus, 32'h0);
   endtask
