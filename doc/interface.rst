@@ -740,6 +740,11 @@ idle. The own counter stops whatever FAULT_ENABLE holds.
 Alive monitoring
 ~~~~~~~~~~~~~~~~
 
+The monitor registers ``alive_strobe_i`` and ``alive_count_i`` at the port and
+judges each strobe one cycle after it appears there. Strobe and counter are
+delayed alike, so every interval and counter step is the one seen at the port,
+and the cycles named in this section are those of the registered strobe.
+
 For each enabled source, the first strobe after enable or after a fault arms
 the monitor without a check. Each later strobe comes k cycles after the
 previous one (k = 1 for consecutive cycles). It is a stall when the counter
@@ -747,7 +752,8 @@ repeats, a jump when it differs from the previous value plus the increment
 (modulo 256), and early when k is below WIN_MIN. A strobe at k = WIN_MAX
 passes. When no strobe has come by k = WIN_MAX + 1, an expiry is raised in that
 cycle. A fault sets the source's ALIVE_STATUS bit and raises its fault source one
-cycle after the cycle that shows it, and the monitor re-arms at the next strobe
+cycle after the cycle that shows it, which for a stall, jump or early strobe is
+two cycles after that strobe at the port. The monitor re-arms at the next strobe
 after the fault. A strobe at k = WIN_MAX + 1 or later is part of the expiry and
 does not re-arm the source. A repeated count is a stall and never also a jump,
 and an early strobe can also be a stall or a jump. ALIVE_STATUS records every

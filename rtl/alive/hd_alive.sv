@@ -24,6 +24,21 @@ module hd_alive
   localparam int unsigned GapW = WinW + 1;
   localparam int unsigned PeriodW = 24;
 
+  // inputs registered at the port, which keeps the input delay off the window checks. strobe
+  // and counter move together, so the interval between two strobes is unchanged
+  logic [NumSources-1:0] strobe_q;
+  logic [NumSources-1:0][CountW-1:0] count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      strobe_q <= '0;
+      count_q  <= '0;
+    end else begin
+      strobe_q <= alive_strobe_i;
+      count_q  <= alive_count_i;
+    end
+  end
+
   // source monitors
   for (genvar s = 0; s < NumSources; s++) begin : g_source
     logic armed_q;
@@ -39,9 +54,9 @@ module hd_alive
     logic failed;
 
     assign expected = last_count_q + cfg_i[s].increment;
-    assign checked = cfg_i[s].enable && armed_q && alive_strobe_i[s];
-    assign stall = checked && (alive_count_i[s] == last_count_q);
-    assign jump = checked && !stall && (alive_count_i[s] != expected);
+    assign checked = cfg_i[s].enable && armed_q && strobe_q[s];
+    assign stall = checked && (count_q[s] == last_count_q);
+    assign jump = checked && !stall && (count_q[s] != expected);
     assign early = checked && (gap_q < GapW'(cfg_i[s].win_min));
     assign expiry = cfg_i[s].enable && armed_q && (gap_q > GapW'(cfg_i[s].win_max));
     assign failed = stall || jump || early || expiry;
@@ -61,9 +76,9 @@ module hd_alive
 
         if (!cfg_i[s].enable || failed) begin
           armed_q <= 1'b0;
-        end else if (alive_strobe_i[s]) begin
+        end else if (strobe_q[s]) begin
           armed_q      <= 1'b1;
-          last_count_q <= alive_count_i[s];
+          last_count_q <= count_q[s];
           gap_q        <= GapW'(1);
         end else if (armed_q) begin
           gap_q <= gap_q + 1'b1;

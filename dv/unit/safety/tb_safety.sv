@@ -56,6 +56,9 @@ module tb;
   localparam longint MaxCycles = 600000;
   localparam int unsigned NumAlive = 4;
   localparam longint PairLatencyMax = 4;
+  // hd_alive registers its inputs at the port
+  localparam longint AliveInputDelay = 1;
+  localparam longint AlivePairMax = 32;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -170,6 +173,8 @@ module tb;
   longint fault_cycle[NumAlive];
   bit [3:0] fault_kinds[NumAlive];
   int fault_count[NumAlive];
+  logic [NumAlive-1:0] strobe_seen;
+  logic [NumAlive-1:0][7:0] count_seen;
 
   function automatic bit [3:0] kinds_of(hd_alive_fault_t fault);
     return {fault.expiry, fault.early, fault.jump, fault.stall};
@@ -179,6 +184,8 @@ module tb;
     if (!rst_n) begin
       for (int s = 0; s < NumAlive; s++) model[s].reset();
       expected_kinds = '0;
+      strobe_seen = '0;
+      count_seen = '0;
     end else begin
       for (int s = 0; s < NumAlive; s++) begin
         check(kinds_of(alive_fault[s]) == expected_kinds[s], $sformatf(
@@ -188,8 +195,10 @@ module tb;
           fault_kinds[s] = kinds_of(alive_fault[s]);
           fault_count[s]++;
         end
-        expected_kinds[s] = model[s].step(cycle, alive_cfg[s], alive_strobe[s], alive_count[s]);
+        expected_kinds[s] = model[s].step(cycle, alive_cfg[s], strobe_seen[s], count_seen[s]);
       end
+      strobe_seen = alive_strobe;
+      count_seen  = alive_count;
     end
     cycle <= cycle + 1;
     if (cycle > MaxCycles) $fatal(1, "watchdog: test hung at cycle %0d", cycle);
@@ -481,11 +490,12 @@ module tb;
     reg_write(RegIrqStatus, 32'h101);
     reg_expect(RegIrqStatus, 32'h000);
 
-    // an alive fault reaches the status one cycle after the strobe that shows it
+    // an alive fault reaches the status two cycles after its strobe at the port
     reg_write(alive_reg(1, OffAliveCtrl), 32'h101);
     strobe(1, 8'd10);
     tick(2);
     strobe(1, 8'd10);
+    tick(int'(AliveInputDelay));
     reg_access(1'b1, alive_reg(1, OffAliveStatus), 32'hF, rdata, error);
     reg_expect(alive_reg(1, OffAliveStatus), 32'h1);
     reg_write(alive_reg(1, OffAliveStatus), 32'h1);
@@ -616,8 +626,9 @@ module tb;
     tick(3);
     check(fault_count[s] == prior + 1, $sformatf(
           "alive %0d: %0d faults, expected one", s, fault_count[s] - prior));
-    check(fault_cycle[s] == judged, $sformatf(
-          "alive %0d: fault judged in cycle %0d, expected %0d", s, fault_cycle[s], judged));
+    check(fault_cycle[s] == judged + AliveInputDelay, $sformatf(
+          "alive %0d: fault judged in cycle %0d, expected %0d", s, fault_cycle[s],
+          judged + AliveInputDelay));
     check(fault_kinds[s] == kinds, $sformatf(
           "alive %0d: kinds %b, expected %b", s, fault_kinds[s], kinds));
   endtask
@@ -729,6 +740,30 @@ module tb;
     clear_all_status();
   endtask
 
+  // a stall at the port must move the fault pair within the specification's 32 cycles
+  task automatic test_alive_pair();
+    longint start;
+    longint seen;
+    $display("test: fault pair after an alive stall");
+    clear_all_status();
+    alive_config(1, 1, 0, 100);
+    strobe(1, 8'd10);
+    tick(5);
+    check(fault_pair == FaultPairIdle, "fault pair left idle before the stall");
+    start = cycle;
+    strobe(1, 8'd10);
+    seen = -1;
+    for (int i = 0; i < 40; i++) begin
+      if (seen < 0 && fault_pair != FaultPairIdle) seen = cycle;
+      tick();
+    end
+    check(seen >= 0 && seen - start <= AlivePairMax, $sformatf(
+          "fault pair %0d cycles after the stall strobe", seen - start));
+    $display("  fault pair left idle %0d cycles after the stall strobe", seen - start);
+    reg_write(alive_reg(1, OffAliveCtrl), 32'h100);
+    clear_all_status();
+  endtask
+
   task automatic test_poison_and_irq();
     int prior;
     longint armed;
@@ -742,6 +777,7 @@ module tb;
     strobe(2, 8'd1);
     wait_until(armed + 4);
     expect_alive_fault(2, armed + 4, 4'b1000, prior);
+    tick(int'(AliveInputDelay));
     check(poison_rings == 4'b0100, $sformatf("poison rings %b", poison_rings));
     reg_write(alive_reg(2, OffAliveCtrl), 32'h100);
     reg_write(alive_reg(2, OffAliveStatus), 32'h8);
@@ -1317,6 +1353,7 @@ module tb;
     test_classes();
     test_first_fault();
     test_alive_edges();
+    test_alive_pair();
     test_poison_and_irq();
     test_watchdog();
     test_own_counter();
