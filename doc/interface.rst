@@ -211,7 +211,7 @@ Global
 =======  ===============  ======  ============  ==============================================================
 Offset   Name             Access  Reset         Fields
 =======  ===============  ======  ============  ==============================================================
-0x000    ID               RO      48440100      Block identification
+0x000    ID               RO      48440100      [31:16] block code 4844 ("HD"), [15:8] major version, [7:0] minor version
 0x004    BUILD            RO      build         [7:0] Nmax, [15:8] Kb max, [19:16] K max, [23:20] banks, [27:24] staging slots, [28] 256-bit bus
 0x008    BUILD2           RO      build         [15:0] codewords per bank, [23:16] L max, [31:24] V max
 0x010    CTRL             RW      0             [0] ENABLE admission. [1] ENG_RESET: write 1 to start an engine reset, reads 1 until it ends

@@ -37,7 +37,14 @@
 #define HD_ST_SKIP            0x090u
 #define HD_ST_OVERRUN         0x094u
 
-#define HD_ID_VALUE           0x48440100u
+#define HD_ID_BLOCK_CODE      0x4844u
+#define HD_VERSION_MAJOR      1u
+#define HD_VERSION_MINOR      0u
+#define HD_ID_VALUE \
+  ((HD_ID_BLOCK_CODE << 16) | (HD_VERSION_MAJOR << 8) | HD_VERSION_MINOR)
+#define HD_ID_BLOCK(id)       (((id) >> 16) & 0xFFFFu)
+#define HD_ID_MAJOR(id)       (((id) >> 8) & 0xFFu)
+#define HD_ID_MINOR(id)       ((id) & 0xFFu)
 
 #define HD_CTRL_ENABLE        (1u << 0)
 #define HD_CTRL_ENG_RESET     (1u << 1)

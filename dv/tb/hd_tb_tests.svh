@@ -1,10 +1,13 @@
+// block code "HD" and version 1.0, as the specification gives them
+localparam logic [31:0] ExpectedId = 32'h4844_0100;
+
 // register reset values
 task automatic check_reset_values();
   logic [31:0] build = 32'(Cfg.NumCh) | (32'(Cfg.NumBasis) << 8) | (32'(Cfg.NumAngles) << 16) |
         (32'(Cfg.NumBanks) << 20) | (32'(Cfg.NumSlots) << 24) | ((Cfg.AxiDataW == 256) ? 32'h1000_0000 : 32'h0);
   logic [31:0] build2 = 32'(Cfg.BankCodewords) | (32'(Cfg.MaxSnap) << 16) | (32'(Cfg.MaxVirt) << 24);
 
-  reg_check(RegId, IdValue, '1, "ID");
+  reg_check(RegId, ExpectedId, '1, "ID");
   reg_check(RegBuild, build, '1, "BUILD");
   reg_check(RegBuild2, build2, '1, "BUILD2");
   reg_check(RegCtrl, 32'h0, 32'h3, "CTRL");
@@ -471,7 +474,7 @@ endtask
 task automatic recover_after_reset(bit full_reset);
   if (full_reset) begin
     // the first access right after the release
-    reg_check(RegId, IdValue, '1, "ID in the first cycle after rst_ni");
+    reg_check(RegId, ExpectedId, '1, "ID in the first cycle after rst_ni");
     setup_streams();
     cb_counter = 16'h0300;
     load_codebook(0);

@@ -34,7 +34,11 @@ package hd_reg_pkg;
   localparam logic [11:0] RegStSkip      = 12'h090;
   localparam logic [11:0] RegStOverrun   = 12'h094;
 
-  localparam logic [31:0] IdValue = 32'h4844_0100;
+  // block code "HD" and version 1.0
+  localparam logic [15:0] IdBlockCode = 16'h4844;
+  localparam logic [7:0] IdVersionMajor = 8'd1;
+  localparam logic [7:0] IdVersionMinor = 8'd0;
+  localparam logic [31:0] IdValue = {IdBlockCode, IdVersionMajor, IdVersionMinor};
 
   // stream block, one 16-byte group per stream
   localparam logic [11:0] RegStreamBase  = 12'h100;
