@@ -27,7 +27,8 @@ First review
      - high
      - Wavefront array with first-row and last-row flags, zeroed operands on a
        first row and shadow rows that drain into the Q buffer.
-     - ``unit-qr`` back-to-back bases at the minimum interval (384 cycles large, 192 small), ``throughput``
+     - ``unit-qr`` back-to-back bases, initiation interval at most 512 cycles
+       (256 small), ``throughput``
    * - DR2
      - N = 16, S = 4, L = 64 passed every listed limit but needs 1,216 samples
        of a 1,024-sample slot, so its fetch could never reserve landing space
@@ -166,3 +167,50 @@ Second review
      - Only the absolute floor zeroes a row. The relative fraction sets only
        the low-rank flag and the reported rank.
      - ``unit-qr`` case ``weak_column`` (row kept for a small relative r_kk)
+
+Review of the QR word-length change
+-----------------------------------
+
+Widening the QR word by four bits (24-bit basis, residual and stored words)
+changes the architecture, so the change was reviewed in the same way from the
+requirements and the plan. Both findings held and the plan was fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR13
+     - A CORDIC data path widened from 32 to 36 bits (24-bit word, 2 guard
+       and 10 fraction bits) lengthens the micro-rotation path, which already
+       missed 450 MHz by 32 ps with 150 ps held back. A register added inside
+       the micro-rotation loop lengthens the frame to 2 x 28 + 4 = 60 cycles,
+       an initiation interval of 960 cycles (480 small).
+     - high
+     - Fewer internal fraction bits keep the adder near 32 bits, with the
+       count confirmed by the stage error budget. Both sums are formed and
+       selected by a registered direction bit, so the select is off the adder
+       input. The stage is synthesized before the micro-rotation count is
+       fixed.
+     - ``make synth-unit UNIT=hd_qr`` and ``make synth`` (450 MHz with
+       150 ps held back), ``unit-qr`` initiation interval check
+   * - DR14
+     - At 28 micro-rotations the QR latency grows by 256 cycles (128 small).
+       In the small build at credit 4, a 433-cycle read, 85 cycles of verdict,
+       hd_cond and hd_cov and 504 cycles of QR fill 1,022 of the 1,024-cycle
+       credit window before any pipeline or hand-off cycle, so the match
+       engine idles behind every slow read. The large build's throughput
+       margin falls from about 270 to about 34 cycles, and a credit of 5
+       breaks the 3,000-cycle latency.
+     - high
+     - The credit is derived again for the chosen micro-rotation count. The
+       small build may take its own credit reset value (5). The large build
+       keeps credit 4, which allows about 26 micro-rotations unless QR
+       latency is cut elsewhere.
+     - ``throughput`` on both builds at seeds 1 to 3 (2,000 jobs, reads of
+       100 to 400 cycles, write back-pressure, at the target rate), and
+       the large build's worst latency
