@@ -54,15 +54,16 @@ Missed targets
      - 2,818 of 3,026 matched peaks (93.1%) in the small build and 2,656 of
        2,769 (95.9%) in the large build at seed 1, and 93.9% and 95.6% at
        seed 2, same runs. The causes are those of the index misses.
-   * - QR timing with room for wires
+   * - Timing with room for wires
      - ``make synth-unit UNIT=hd_qr`` misses 450 MHz by 32 ps with 150 ps of
        the period held back for wires and clock skew (``syn/hd_doa.sdc``), so
        it has 118 ps of that room. Two attempts were made (the global stall
        is gone, and the half-turn stage of the Givens pipelines was dropped).
        The critical path is one CORDIC micro-rotation, its direction select
-       and a 32-bit add. The large build whole misses by 24 ps with the same
-       room (``make synth``), on a path from the ``alive_strobe_i`` port into
-       hd_alive. Every other unit and the small build whole meet it.
+       and a 32-bit add. With the same room (``make synth``) the large build
+       whole misses by 105 ps on that path, and the small build whole misses
+       by 10 ps on the first adder stage after the multipliers of hd_match.
+       Every other unit meets it.
 
 Features not built
 ------------------
@@ -107,8 +108,12 @@ Weaknesses
    * - Timing
      - Synthesis figures are estimates before layout. Hold is not timed. The
        unit figures with 150 ps held back are 0 to 17 ps for hd_jobs, hd_e2e,
-       hd_cov, hd_peak, hd_cond, hd_axi and hd_match, so layout may still
-       miss in those units.
+       hd_cov, hd_peak, hd_cond, hd_axi, hd_match and hd_alive, so layout may
+       still miss in those units. Synthesis gives the same result for the same
+       RTL, but its estimate moves by tens of picoseconds with changes
+       elsewhere in the design. Registering the alive inputs moved the small
+       build from +33 to -10 ps and the large build from -92 to -105 ps, on
+       paths in hd_match and hd_qr that the change does not touch.
    * - hd_e2e verdict
      - The verdict comes 7 cycles after an object's last beat, against 5 in the
        architecture's budget, because it waits for the object's landing words.
