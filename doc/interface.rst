@@ -211,7 +211,7 @@ Global
 =======  ===============  ======  ============  ==============================================================
 Offset   Name             Access  Reset         Fields
 =======  ===============  ======  ============  ==============================================================
-0x000    ID               RO      48440100      Block identification
+0x000    ID               RO      48440100      [31:16] block code 4844 ("HD"), [15:8] major version, [7:0] minor version
 0x004    BUILD            RO      build         [7:0] Nmax, [15:8] Kb max, [19:16] K max, [23:20] banks, [27:24] staging slots, [28] 256-bit bus
 0x008    BUILD2           RO      build         [15:0] codewords per bank, [23:16] L max, [31:24] V max
 0x010    CTRL             RW      0             [0] ENABLE admission. [1] ENG_RESET: write 1 to start an engine reset, reads 1 until it ends
@@ -763,6 +763,11 @@ idle. The own counter stops whatever FAULT_ENABLE holds.
 Alive monitoring
 ~~~~~~~~~~~~~~~~
 
+The monitor registers ``alive_strobe_i`` and ``alive_count_i`` at the port and
+judges each strobe one cycle after it appears there. Strobe and counter are
+delayed alike, so every interval and counter step is the one seen at the port,
+and the cycles named in this section are those of the registered strobe.
+
 For each enabled source, the first strobe after enable or after a fault arms
 the monitor without a check. Each later strobe comes k cycles after the
 previous one (k = 1 for consecutive cycles). It is a stall when the counter
@@ -770,7 +775,8 @@ repeats, a jump when it differs from the previous value plus the increment
 (modulo 256), and early when k is below WIN_MIN. A strobe at k = WIN_MAX
 passes. When no strobe has come by k = WIN_MAX + 1, an expiry is raised in that
 cycle. A fault sets the source's ALIVE_STATUS bit and raises its fault source one
-cycle after the cycle that shows it, and the monitor re-arms at the next strobe
+cycle after the cycle that shows it, which for a stall, jump or early strobe is
+two cycles after that strobe at the port. The monitor re-arms at the next strobe
 after the fault. A strobe at k = WIN_MAX + 1 or later is part of the expiry and
 does not re-arm the source. A repeated count is a stall and never also a jump,
 and an early strobe can also be a stall or a jump. ALIVE_STATUS records every
@@ -855,6 +861,8 @@ Calibration write and a job using that set        The write is refused with pslv
 Self-test and ring admission                      A self-test that is a candidate is admitted first
 Self-test and a load of its bank                  A queued load keeps the self-test pending. A BUSY self-test makes the load wait
 Timer expiry and a PENDING or BUSY self-test      ST_OVERRUN + 1, nothing is queued
+Timer expiry and a write that clears ENABLE       The expiry is taken as in any other cycle, then the timer stops
+Timer expiry and an ST_INTERVAL write             The expiry is taken as in any other cycle, then the count restarts
 Count clear and a new event on that count         The count reads 1
 Setup register write and an expiry                The write takes effect and the self-test becomes pending with the new value
 CANCEL and an expiry in one cycle                 The pending self-test is withdrawn and the expiry makes a new one pending
