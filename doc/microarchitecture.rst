@@ -215,7 +215,8 @@ state, and the own alive counter keeps counting there.
 Numeric precision
 -----------------
 
-The estimator rounds at the points below. Every other operation is exact.
+The estimator rounds at the points below. Every other operation is exact, and
+rounding to nearest takes a half upward throughout.
 
 .. list-table::
    :header-rows: 1
@@ -229,59 +230,164 @@ The estimator rounds at the points below. Every other operation is exact.
        whose exponent is never positive.
    * - hd_cov
      - The 40-bit covariance is exact. The basis is shifted so that its
-       largest part lies at bit 15 of the 20-bit word, and a right shift
+       largest part lies at bit 19 of the 24-bit word, and a right shift
        rounds to nearest.
    * - hd_qr
-     - Each CORDIC pipeline carries 32 bits (20, 2 guard and 10 fraction
-       bits) through 20 micro-rotations whose shifts truncate. The gain
-       correction multiplies by 10188014 x 2^-24 in three 8-bit slices, each
-       product truncated 6 bits below the output LSB, and rounds to nearest.
-       The phase rotation hands its result to the Givens rotations with 4
-       more fraction bits, so an element is rounded to the 20-bit word once
-       per processor. The residuals passed between processors and the rows of
-       Q^H are 20-bit words.
+     - Each CORDIC pipeline carries 32 bits (24, 2 guard and 6 fraction bits)
+       through 22 micro-rotations whose shifts truncate. The gain correction
+       multiplies by 10188014 x 2^-24 in three 8-bit slices, each product
+       truncated 6 bits below the output LSB, then rounds to nearest and
+       saturates. The phase rotation hands its result to the Givens rotations
+       with 4 more fraction bits, so an element is rounded to the 24-bit word
+       once per processor. The residuals passed between processors and the
+       stored rows are 24-bit words. A row of Q^H leaves rounded to nearest
+       at ``QhW`` = 20 bits and saturated to plus or minus 2^19 - 1, so a
+       unit row has norm 2^17.
    * - hd_match
      - Products and sums are exact. The square of each accumulator is formed
-       from its part above bit 12 and the cross term with the part below,
-       each rounded to a quarter LSB, and the sum over the rows is rounded to
-       the LSB and saturates at 32 bits. Only the square of the low part is
-       left out.
+       from its part above bit ``QhW - 8`` (bit 12), saturated to 24 bits,
+       and the cross term with the part below, each rounded to a quarter LSB.
+       The sum over the rows is rounded to the LSB and saturates at 32 bits.
+       Only the square of the part below is left out, less than 2^-12 LSB
+       per row.
    * - hd_peak
      - The threshold product is truncated. The 16-bit quotient is rounded to
        the 15-bit offset.
 
 ``dv/scripts/hd_fixed.py`` emulates these steps bit for bit, and any stage can
-run in floating point instead. At seed 1 it reproduces every index miss of the
-accuracy runs of both builds, with the design's peaks, and every offset miss.
-The classifier checks this agreement and fails when a single miss differs.
+run in floating point instead. Its QR gave the same r_kk and Q^H as the
+model of the QR unit test on 400 random and scene bases of both builds. At
+seeds 1 and 2 it reproduces every index and offset miss of the accuracy runs
+of both builds, and the self-test signature of both builds. ``dv/run.sh`` writes that signature for the tests
+``selftest`` and ``throughput_st`` from the scene placed as the self-test
+object, and the testbench requires ST_LAST_SIG to equal it before it programs
+ST_EXP_SIG.
 
-Floor rule
-~~~~~~~~~~
+Word length
+~~~~~~~~~~~
 
-The floating-point model (``dv/scripts/hd_model.py``) and the array apply
-RANK_FLOOR differently. The array rotates every column and zeroes the Q^H row
-of a column whose r_kk is below the floor, as the orthonormalization rule of
-the interface specification states. The model leaves such a column out of the
-QR, so later columns are orthogonalized against the kept columns only. When a
-dropped column precedes a kept one, the two sides keep different subspaces and
-compute different later r_kk, without any quantization. Columns headed
-"masked" below count misses against a floating-point model that follows the
-specified rule.
+The 20-bit CORDIC word of the requirements was widened to 24 bits because it
+cannot reach the accuracy target, since with 20-bit basis and QR words the
+emulation misses the peak indices of 55 of 1,025 qualifying scenes (5.4%) in
+the small build and 40 of 698 (5.7%) in the large build at seed 1, against 5
+(0.5%) and 1 (0.1%) at 24 bits. The basis word, the residuals, the stored
+rows and the CORDIC data path all grew by four bits, and the basis keeps its
+largest part four bits below the top of the word.
 
-Classification of misses
-~~~~~~~~~~~~~~~~~~~~~~~~
+The micro-rotation count, the CORDIC fraction bits and the width of the Q^H
+rows handed to hd_match were then chosen from the stage error budget below.
+Once the words are 24 bits wide, the count has no visible effect from 22 to
+28 micro-rotations, and six fraction bits keep the micro-rotation adder at 32
+bits. Four fraction bits raise the score error. Rounding Q^H to 20 bits moves
+the median score error by at most 6% and keeps the multipliers and the score
+scale of hd_match. At 18 bits the error grows by an eighth (large) to a half
+(small), and at 16 bits it doubles or more. The figures below quantize every
+stage as built except for the steps and fraction bits given, with Q^H at 24
+bits, and give the median score error, index misses and offset misses as
+small / large.
 
-The accuracy runs at seed 1 (``make test``, tests ``accuracy-small`` and
-``accuracy-large``), with RANK_FLOOR at its reset value 0x20 and the model
-zeroing the row of a column below the floor as the specification orders,
-give the figures below.
+=====  =========  =============  ==============  ==============
+Steps  Fraction   Error median   Index misses    Offset misses
+       bits       (ppm)
+=====  =========  =============  ==============  ==============
+22     4          1.97 / 4.45    1 / 0           1 / 1
+22     5          1.74 / 3.82    7 / 0           3 / 4
+22     6          1.81 / 3.79    5 / 1           1 / 2
+22     7          1.76 / 3.74    6 / 1           0 / 2
+22     8          1.79 / 3.78    6 / 2           1 / 3
+24     4          1.95 / 4.57    4 / 2           5 / 5
+24     5          1.64 / 4.02    2 / 1           2 / 7
+24     6          1.66 / 3.70    1 / 2           3 / 4
+24     7          1.62 / 3.58    3 / 2           3 / 5
+24     8          1.60 / 3.69    2 / 3           3 / 5
+26     4          2.04 / 5.15    3 / 2           3 / 8
+26     5          1.77 / 4.02    3 / 2           1 / 3
+26     6          1.65 / 3.78    5 / 2           2 / 4
+26     7          1.65 / 3.61    4 / 0           3 / 5
+26     8          1.60 / 3.64    4 / 1           2 / 3
+28     4          2.25 / 5.57    3 / 2           5 / 13
+28     5          1.79 / 4.16    2 / 3           1 / 4
+28     6          1.70 / 3.77    4 / 1           3 / 5
+28     7          1.63 / 3.62    4 / 2           3 / 6
+28     8          1.61 / 3.70    2 / 1           2 / 2
+=====  =========  =============  ==============  ==============
 
-=====  ==========================  ===========================
-Build  Peak indices match          Offsets within 0.05 step
-=====  ==========================  ===========================
-Small  972 of 1,028 (94.6%)        2,818 of 3,026 (93.1%)
-Large  662 of 704 (94.0%)          2,656 of 2,769 (95.9%)
-=====  ==========================  ===========================
+At 22 micro-rotations and six fraction bits, the Q^H width gives:
+
+=========  =============  ==============
+Q^H bits   Error median   Index misses
+           (ppm)
+=========  =============  ==============
+16         7.11 / 8.39    7 / 1
+18         2.72 / 4.30    5 / 1
+20         1.91 / 3.76    5 / 1
+22         1.83 / 3.83    5 / 1
+24         1.81 / 3.79    5 / 1
+=========  =============  ==============
+
+The offset misses do not change with the Q^H width (1 / 2).
+
+Stage error budget
+~~~~~~~~~~~~~~~~~~
+
+Each row quantizes one stage as built and runs the rest in floating point.
+The score error is the error of the rise and fall of each model peak (its
+score minus that of a neighbour) in parts per million of the peak score. A
+scale common to all scores moves no peak, so it is not counted. Misses are
+counted against the model peaks of the scene file, as the accuracy test
+counts them, at RANK_FLOOR 0x10. The figures of this and the previous
+subsection come from::
+
+   python3 dv/scripts/hd_scene.py --build small --jobs 2000 --seed 1 \
+       --out build/num/scenes_small_1.txt
+   python3 dv/scripts/hd_errbudget.py --sweep \
+       --scenes build/num/scenes_small_1.txt
+
+and likewise for the large build. These are the scenes of the accuracy runs at
+seed 1. There are 1,025 qualifying scenes in the small build and 698 in the
+large build, with about 3,070 and 2,790 matched peaks. The budget figures
+are from seed 1 only.
+
+==============================  ============  ============  =======  =========
+Stage quantized alone           Error         Error         Index    Offset
+                                median        p95           misses   misses
+==============================  ============  ============  =======  =========
+hd_cond normalization           0 / 0         0 / 0         0 / 0    0 / 0
+Basis, 24-bit word (as built)   0.84 / 1.39   46.8 / 24.4   1 / 0    0 / 1
+Basis, 20-bit word              13.5 / 21.6   892 / 465     36 / 19  153 / 95
+QR as built                     1.64 / 3.54   69.1 / 48.4   4 / 3    2 / 2
+QR, 20-bit words, 20 steps      24.1 / 57.0   919 / 885     30 / 33  161 / 110
+Q^H to hd_match, 20 bits        0.34 / 0.35   1.00 / 1.02   0 / 0    0 / 0
+Score                           2e-4 / 1e-4   6e-4 / 3e-4   0 / 0    0 / 0
+Quotient                        0 / 0         0 / 0         0 / 0    0 / 0
+Whole datapath as built         1.91 / 3.76   85.4 / 58.6   5 / 1    1 / 2
+Whole datapath, 20-bit words    27.9 / 60.1   1350 / 991    55 / 40  208 / 113
+==============================  ============  ============  =======  =========
+
+The QR rows take the basis unrounded. The 20-bit rows are the datapath before
+the word was widened (basis at bit 15, 20 micro-rotations, ten fraction bits,
+Q^H at 20 bits). hd_cond, hd_match and hd_peak cost no miss. The misses that
+remain come from the basis rounding and the array, each of which misses a few
+scenes on its own.
+
+Accuracy runs
+~~~~~~~~~~~~~
+
+The accuracy runs (``make accuracy-small`` and ``make accuracy-large`` at
+``SEED=1`` and ``SEED=2``, the tests ``accuracy-small`` and
+``accuracy-large`` of ``make test`` at seed 1) give the figures below at
+RANK_FLOOR 0x10. The index target (99%) is met in every run. The offset
+target, every matched peak within 0.05 grid step, is missed by one to three
+peaks per run, so the test fails.
+
+=====  ====  ============================  ============================
+Build  Seed  Peak indices match            Offsets within 0.05 step
+=====  ====  ============================  ============================
+Small  1     1,020 of 1,025 (99.5%)        3,069 of 3,070 (99.97%)
+Small  2     1,032 of 1,034 (99.8%)        3,097 of 3,100 (99.90%)
+Large  1     697 of 698 (99.9%)            2,789 of 2,791 (99.93%)
+Large  2     680 of 683 (99.6%)            2,728 of 2,729 (99.96%)
+=====  ====  ============================  ============================
 
 Every miss of these runs is assigned to one class by::
 
@@ -289,164 +395,25 @@ Every miss of these runs is assigned to one class by::
        --log build/verif/small/accuracy_verilator_1.log \
        --scenes build/verif/small/scenes_accuracy_2000.txt
 
-and likewise for the large build. An index miss takes the first class that
-applies, in the order of the table. The last two columns count the misses
-that recur with only the basis or only the QR quantized.
+and likewise for the other runs. The scene file is that of the run, which
+``dv/run.sh`` rewrites at every seed. The classifier first requires the
+emulation to reproduce every miss of the run, and it did so in all four runs.
+An index miss takes the first class that applies, in the order of the table.
+The last two columns count the misses that recur with only the basis or only
+the QR quantized, summed over the four runs.
 
-=========================================================  =====  =====  =============  =============
-Class                                                      Small  Large  Basis alone    QR alone
-=========================================================  =====  =====  =============  =============
-(a) Column kept on one side and dropped on the other       0      3      0 / 1          0 / 1
-(f) Same columns kept, a dropped one ahead of a kept one   0      0
-(c) Top-K or threshold decision flips                      0      0
-(b) Peak moves by up to two codewords                      55     39     23 / 16        13 / 16
-(e) Other (small scene 868)                                1      0      1 / 0          1 / 0
-Index misses                                               56     42
-(d) Offset beyond 0.05 step at a matching index            208    113    112 / 59       101 / 66
-=========================================================  =====  =====  =============  =============
+==========================================================  =========  =========  ======  ======
+Class                                                       Small      Large      Basis   QR
+                                                            seed 1, 2  seed 1, 2  alone   alone
+==========================================================  =========  =========  ======  ======
+(a) Column kept on one side and dropped on the other        0, 0       0, 0
+(f) Same columns kept, a dropped one ahead of a kept one    0, 0       0, 0
+(c) Top-K or threshold decision flips                       0, 0       0, 0
+(b) Peak moves by up to two codewords                       5, 2       1, 3       3       5
+(e) Other                                                   0, 0       0, 0
+(d) Offset beyond 0.05 step at a matching index             1, 3       2, 1       4       2
+==========================================================  =========  =========  ======  ======
 
-hd_cond, hd_match and hd_peak alone cause no miss. The qualifying scenes that
-keep a column with r_kk below four times the floor (414 of 1,028 small, 506
-of 704 large) hold 41 of the 56 small and 38 of the 42 large index misses.
-
-Before the model followed the specified rule, with RANK_FLOOR at 0x40, the
-same runs missed 57 of 1,052 small and 74 of 803 large scenes. In the large
-build 37 of those 74 came from the model's floor rule alone, which left a
-column below the floor out of the QR instead of zeroing its row.
-
-A floating-point QR of the model's basis gives an r_kk between 0x20 and 0x80
-in 113 of the first 400 small scenes and 203 of the first 400 large ones. The
-count holds, but in the small build few misses come from a decision at the
-floor itself. Most come from the precision of the columns just above it. A
-column with r_kk near 0x40 carries six or seven significant bits through the
-20-bit words, so its direction is known to about 1%. The scores near a peak
-then move by more than 0.1% against one neighbour in twenty (the p95 error
-below), while one model peak in nine has its two highest codewords within
-0.1% of each other.
-
-Stage error budget
-~~~~~~~~~~~~~~~~~~
-
-The budget was measured before RANK_FLOOR moved to 0x20 and before the model
-took the specified floor rule, on the scene files of those runs, so "the
-model" below is the old one and "masked" the one now in use. Each row
-quantizes one stage as listed and runs the rest in floating point with the
-array's floor rule at RANK_FLOOR 0x40. The score error is the error
-of the rise and fall of each model peak (its score minus that of a neighbour)
-in parts per million of the peak score. A scale common to all scores moves no
-peak, so it is not counted. Misses are counted against the model as the
-accuracy test does, and against the masked model. The figures come from::
-
-   python3 dv/scripts/hd_errbudget.py \
-       --scenes build/verif/small/scenes_accuracy_2000.txt
-
-and likewise for the large build, with the scene files of the accuracy runs.
-The small build has 1,052 qualifying scenes (1,058 masked) and the large build
-803 (813 masked). Misses are given as small / large.
-
-============================  ===========  ===========  =======  =========  =======  =========
-Stage quantized alone         Error        Error        Index    Offset     Masked   Masked
-                              median       p95          misses   misses     index    offset
-============================  ===========  ===========  =======  =========  =======  =========
-None                          0 / 0        0 / 0        6 / 39   1 / 21     0 / 0    0 / 0
-hd_cond normalization         0 / 0        0 / 0        6 / 39   1 / 21     0 / 0    0 / 0
-Basis, rounded (as built)     9.1 / 12.6   872 / 927    40 / 62  138 / 120  36 / 37  145 / 145
-Basis, truncated              15.7 / 19.1  1590 / 1290  67 / 82  188 / 130  65 / 56  194 / 147
-QR as built                   17 / 33.3    863 / 1260   35 / 68  141 / 134  31 / 42  146 / 157
-QR before (18 steps, 6 bits)  21.3 / 42    1170 / 1490  49 / 83  174 / 125  46 / 66  177 / 140
-QR, 28 steps                  16.8 / 30.7  896 / 1140   44 / 65  147 / 126  40 / 36  154 / 145
-QR, 24-bit words              1.8 / 2.6    132 / 108    11 / 44  10 / 26    5 / 8    9 / 21
-QR, 24-bit words, 28 steps    0.98 / 1.8   53.2 / 69.2  7 / 39   1 / 21     1 / 1    0 / 2
-Score as built                2e-4 / 1e-4  6e-4 / 3e-4  6 / 39   1 / 21     0 / 0    0 / 0
-Score, 8 more bits            7e-7 / 4e-7  2e-6 / 1e-6  6 / 39   1 / 21     0 / 0    0 / 0
-Quotient as built             0 / 0        0 / 0        6 / 39   1 / 21     0 / 0    0 / 0
-Quotient, 15 bits, truncated  0 / 0        0 / 0        6 / 39   1 / 21     0 / 0    0 / 0
-============================  ===========  ===========  =======  =========  =======  =========
-
-The row "QR before" is the array before its change to one rounding per
-processor (18 micro-rotations, 6 fraction bits, each pipeline output rounded
-to the word). "QR as built" runs 20 micro-rotations. The rows with 24-bit words take the basis unrounded with its
-largest part at bit 19. The other QR rows keep the 20-bit words.
-
-Whole datapath
-~~~~~~~~~~~~~~
-
-The next table quantizes every stage, with the changes listed, at two floors.
-Wider words move the basis's largest part up by the same number of bits and
-widen the basis word, the residual words and Q^H alike, with RANK_FLOOR
-scaled along. hd_match then takes the wider Q^H at the same score scale. At
-0x400 more scenes qualify: 1,419 small (1,420 masked) and 1,741 large (1,761
-masked). The same command gives these figures.
-
-============================  =====  =======  =========  =======  =========
-Datapath                      Floor  Index    Offset     Masked   Masked
-                                     misses   misses     index    offset
-============================  =====  =======  =========  =======  =========
-As built                      0x40   57 / 74  189 / 138  54 / 54  194 / 157
-QR 28 steps                   0x40   49 / 65  182 / 164  46 / 46  186 / 183
-Words 2 bits wider            0x40   20 / 54  51 / 67    15 / 24  54 / 73
-Words 4 bits wider            0x40   13 / 45  10 / 32    7 / 8    10 / 24
-Words 2 bits wider, 28 steps  0x40   16 / 49  45 / 66    12 / 19  48 / 70
-Words 4 bits wider, 28 steps  0x40   8 / 43   2 / 21     2 / 5    1 / 7
-As built                      0x400  25 / 70  6 / 18     2 / 2    2 / 3
-QR 28 steps                   0x400  25 / 68  7 / 19     2 / 2    3 / 3
-Words 2 bits wider            0x400  24 / 68  4 / 16     1 / 0    0 / 2
-Words 4 bits wider            0x400  25 / 68  4 / 16     1 / 0    1 / 0
-Words 2 bits wider, 28 steps  0x400  24 / 68  3 / 17     0 / 0    0 / 0
-Words 4 bits wider, 28 steps  0x400  24 / 68  3 / 16     0 / 0    0 / 0
-============================  =====  =======  =========  =======  =========
-
-Rank floor
-~~~~~~~~~~
-
-Both sides use the same floor. The float column counts the floating-point
-datapath with the array's rule against the model, which is the floor rule
-alone. The same command gives these figures.
-
-======  ===========  ========  ========  =========  =======  =========
-Floor   Qualifying   Float     Design    Design     Masked   Masked
-        scenes       index     index     offset     index    offset
-======  ===========  ========  ========  =========  =======  =========
-0x1000  1605 / 1954  47 / 100  47 / 102  27 / 87    0 / 2    0 / 0
-0x400   1419 / 1741  24 / 68   25 / 70   6 / 18     2 / 2    2 / 3
-0x100   1253 / 1345  31 / 83   37 / 96   39 / 89    6 / 21   36 / 101
-0x40    1052 / 803   6 / 39    57 / 74   189 / 138  54 / 54  194 / 157
-0x20    1028 / 704   1 / 3     57 / 44   208 / 113  56 / 42  208 / 113
-0x10    1025 / 698   0 / 0     55 / 40   208 / 113  55 / 40  208 / 113
-0x8     1025 / 698   0 / 0     55 / 40   208 / 113  55 / 40  208 / 113
-0x4     1025 / 698   0 / 0     55 / 40   208 / 113  55 / 40  208 / 113
-======  ===========  ========  ========  =========  =======  =========
-
-A lower floor removes the floor-rule misses but keeps more columns of low
-precision, so the design still misses 5.4% of the small and 5.7% of the large
-scenes. A higher floor drops those columns on both sides.
-
-Widths to change
-~~~~~~~~~~~~~~~~
-
-The score of hd_match and the quotient of hd_peak cost no miss, and hd_cond is
-exact on these scenes. Accuracy is set by the basis word and the QR words.
-More micro-rotations gain little while the words stay at 20 bits (28 of them
-turn 57 and 74 index misses into 49 and 65), because every residual passed
-between processors is rounded at the same LSB as the basis, and a column just
-above the floor keeps only a few significant bits. Once the words are wider,
-the angle resolution of 20 micro-rotations becomes the limit.
-
-The model must first apply the floor as the interface specification states,
-which removes 6 small and 39 large misses at 0x40. Against a model that does,
-the following changes are expected to reach the index target:
-
-* At RANK_FLOOR 0x40, the basis word and the QR words are widened by four bits
-  (the basis's largest part at bit 19 of a 24-bit word) and the CORDIC runs
-  28 micro-rotations, which fit in the frame. This leaves 2 of 1,058 small
-  (0.2%) and 5 of 813 large (0.6%) index misses, and 1 and 7 offset misses.
-  With 20 micro-rotations it leaves 7 (0.7%) and 8 (1.0%), and 10 and 24
-  offsets. The offset target is not met at this floor.
-* RANK_FLOOR is raised to 0x400, and the words are widened by two bits with
-  28 micro-rotations. This leaves no index and no offset miss in either
-  build. The design as built misses 2 small (0.1%) and 2 large (0.1%) index
-  and 2 and 3 offsets at this floor.
-
-A higher floor changes the estimator, because it drops basis columns that a
-wider datapath could keep. Its effect on the angle error against the true
-sources was not evaluated. Only seed 1 was run.
+No miss involves the rank floor, and no kept column has r_kk below four times
+the floor. The misses that neither the basis nor the array causes alone need
+both.

@@ -8,13 +8,14 @@ import sys
 import numpy as np
 
 import hd_fixed
+import hd_model
 
 SCENE_NOTE = re.compile(r"note: ring (\d) index (\d+) scene (\d+) peaks([ \d]*), model([ \d]*)$")
 OFFSET_NOTE = re.compile(r"note: ring (\d) index (\d+) peak (\d+) offset (-?\d+), model (-?\d+) \(")
 SUMMARY = re.compile(r"accuracy: (?:peak indices match in )?(\d+) of (\d+)")
 
-FLOAT = {"cond": False, "basis": None, "qr": None, "match": None, "peak": None}
-STAGES = ["none", "cond", "basis", "qr", "match", "peak"]
+FLOAT = {"cond": False, "basis": None, "qr": None, "qh": None, "match": None, "peak": None}
+STAGES = ["none", "cond", "basis", "qr", "qh", "match", "peak"]
 CLASSES = {
     "a": "column kept on one side and dropped on the other at the rank floor",
     "b": "peak moves by up to two codewords, model gap below the score error",
@@ -100,7 +101,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--log", required=True)
     parser.add_argument("--scenes", required=True)
-    parser.add_argument("--floor", type=lambda v: int(v, 0), default=0x20)
+    parser.add_argument("--floor", type=lambda v: int(v, 0), default=hd_model.RANK_FLOOR)
     parser.add_argument("--drop", action="store_true",
                         help="the model leaves a column below the floor out of the QR, as it did "
                              "before it followed the specification")
@@ -116,6 +117,9 @@ def main():
     alone = {}
     for stage in STAGES:
         precision = dict(FLOAT, **{stage: hd_fixed.DESIGN.get(stage)})
+        if stage == "qr":
+            # the array alone takes the basis unrounded, with its largest part where hd_cov puts it
+            precision["basis"] = {"msb": hd_fixed.DESIGN["basis"]["msb"], "round": None}
         alone[stage] = dict(zip(numbers, hd_fixed.run(chosen, codebook, precision, args.floor)))
 
     # the emulation must reproduce the run and the model before its classes mean anything

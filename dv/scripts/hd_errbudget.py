@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Score error and miss rates of the accuracy scenes with one stage quantized at a time."""
+"""Score error and miss rates of the accuracy scenes, by stage and by datapath width."""
 
 import argparse
 
@@ -8,65 +8,55 @@ import numpy as np
 import hd_fixed
 import hd_model
 
-FLOAT = {"cond": False, "basis": None, "qr": None, "match": None, "peak": None}
+FLOAT = {"cond": False, "basis": None, "qr": None, "qh": None, "match": None, "peak": None}
 DESIGN = hd_fixed.DESIGN
 QR = DESIGN["qr"]
-MATCH = DESIGN["match"]
-PEAK = DESIGN["peak"]
 
-PREVIOUS_QR = dict(QR, iters=18, frac=6, phase_frac=0, gain_frac=17, gain_slice=0, keep=23)
+# the datapath before the QR word was widened
+NARROW_BASIS = {"msb": 15, "round": True}
+NARROW_QR = dict(QR, word=20, iters=20, frac=10, phase_frac=4, keep=6)
+NARROW = dict(DESIGN, basis=NARROW_BASIS, qr=NARROW_QR, qh=None)
 
-STAGE_ROWS = [
-    ("none (floating point)", {}),
-    ("hd_cond normalization", {"cond": True}),
-    ("basis, rounded", {"basis": DESIGN["basis"]}),
-    ("basis, truncated", {"basis": {"msb": 15, "round": False}}),
-    ("QR as built", {"qr": QR}),
-    ("QR, 18 steps, one rounding per pipeline", {"qr": PREVIOUS_QR}),
-    ("QR, 28 steps", {"qr": dict(QR, iters=28)}),
-    ("QR, 24-bit words", {"basis": {"msb": 19, "round": None}, "qr": dict(QR, word=24)}),
-    ("QR, 24-bit words, 28 steps",
-     {"basis": {"msb": 19, "round": None}, "qr": dict(QR, word=24, iters=28)}),
-    ("score as built", {"match": MATCH}),
-    ("score, 8 more bits", {"match": {"frac_bits": 10, "extra": 8}}),
-    ("quotient as built", {"peak": PEAK}),
-    ("quotient, 15 bits, truncated", {"peak": {"quot_bits": 15, "round": False}}),
-]
+ITERS = [22, 24, 26, 28]
+FRACS = [4, 5, 6, 7, 8]
+QH_WIDTHS = [16, 18, 20, 22, 24]
 
 
-def wider(bits, **qr):
-    return {"basis": {"msb": 15 + bits, "round": True}, "qr": dict(QR, word=20 + bits, **qr)}
+def cordic(iters, frac):
+    """QR option for a CORDIC of the given length and fraction bits, the gain sum as built."""
+    return dict(QR, iters=iters, frac=frac)
 
 
-DESIGN_ROWS = [
-    ("as built", {}),
-    ("QR 28 steps", {"qr": dict(QR, iters=28)}),
-    ("words 2 bits wider", wider(2)),
-    ("words 4 bits wider", wider(4)),
-    ("words 2 bits wider, QR 28 steps", wider(2, iters=28)),
-    ("words 4 bits wider, QR 28 steps", wider(4, iters=28)),
-]
+def stage_rows():
+    unrounded = {"msb": DESIGN["basis"]["msb"], "round": None}
+    narrow_unrounded = {"msb": 15, "round": None}
+    return [
+        ("none (floating point)", {}),
+        ("hd_cond normalization", {"cond": True}),
+        ("basis, 20-bit word", {"basis": NARROW_BASIS}),
+        (f"basis, {QR['word']}-bit word", {"basis": DESIGN["basis"]}),
+        ("QR, 20-bit words, 20 steps", {"basis": narrow_unrounded, "qr": NARROW_QR}),
+        (f"QR, {QR['word']}-bit words, {QR['iters']} steps, {QR['frac']} fraction bits",
+         {"basis": unrounded, "qr": QR}),
+        (f"Q^H to hd_match, {DESIGN['qh']['width']} bits", {"qh": DESIGN["qh"]}),
+        ("score", {"match": DESIGN["match"]}),
+        ("quotient", {"peak": DESIGN["peak"]}),
+    ]
 
-FLOORS = [0x40, 0x20, 0x10, 0x8, 0x4, 0x100, 0x400, 0x1000]
+
+def width_rows(qh_width):
+    return [(f"{iters} steps, {frac} fraction bits, Q^H {qh_width} bits",
+             dict(DESIGN, qr=cordic(iters, frac), qh={"width": qh_width}))
+            for iters in ITERS for frac in FRACS]
 
 
-def expected(scenes, codebook, floor, drop=True):
-    """The model's peaks and qualification at a given floor, or with the array's floor rule."""
-    out = []
-    job = scenes[0]["job"]
-    for result in hd_fixed.run(scenes, codebook, FLOAT, floor, drop=drop):
-        if not result["valid"].any():
-            out.append(([], True))
-            continue
-        peaks, qualifies = hd_model.find_peaks(result["score"], job["num_angles"], job["thr_frac"])
-        peaks = [(index, int(round(offset * 32768)), edge) for index, offset, edge in peaks]
-        out.append((peaks, qualifies))
-    return out
+def qh_rows(iters, frac):
+    return [(f"{iters} steps, {frac} fraction bits, Q^H {width} bits",
+             dict(DESIGN, qr=cordic(iters, frac), qh={"width": width})) for width in QH_WIDTHS]
 
 
 def misses(reference, results):
-    index = offset = matched = 0
-    qualifying = 0
+    index = offset = matched = qualifying = 0
     for (peaks, qualifies), result in zip(reference, results):
         if not qualifies:
             continue
@@ -99,10 +89,6 @@ def score_error(reference, exact, results):
     return np.median(errors), np.percentile(errors, 95)
 
 
-def count_qualifying(reference):
-    return sum(1 for _, qualifies in reference if qualifies)
-
-
 def table(title, header, rows):
     widths = [max(len(str(r[c])) for r in [header] + rows) for c in range(len(header))]
     rule = "  ".join("=" * w for w in widths)
@@ -114,98 +100,54 @@ def table(title, header, rows):
     for row in rows:
         print("  ".join(str(v).ljust(w) for v, w in zip(row, widths)).rstrip())
     print(rule)
-    print()
+    print(flush=True)
 
 
 def rate(count, total):
-    return f"{count} ({100.0 * count / total:.1f}%)" if total else "none"
+    return f"{count} ({100.0 * count / total:.2f}%)" if total else "none"
+
+
+def measure(name, precision, scenes, codebook, reference, exact, floor):
+    results = hd_fixed.run(scenes, codebook, precision, floor)
+    median, high = score_error(reference, exact, results)
+    index, qualifying, offset, matched = misses(reference, results)
+    return (name, f"{median:.3g}", f"{high:.3g}", rate(index, qualifying), rate(offset, matched))
+
+
+HEADER = ("quantized", "error median", "error p95", "index misses", "offset misses")
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--scenes", required=True, help="scene file of the accuracy run")
-    parser.add_argument("--near", type=int, default=400, help="scenes for the near-floor count")
+    parser.add_argument("--scenes", required=True, help="scene file of an accuracy run")
+    parser.add_argument("--floor", type=lambda v: int(v, 0), default=hd_model.RANK_FLOOR,
+                        help="RANK_FLOOR in the scale of a basis whose largest part is at bit 19")
+    parser.add_argument("--sweep", action="store_true",
+                        help="also sweep micro-rotations, fraction bits and the Q^H width")
     args = parser.parse_args()
 
     build, codebook, scenes = hd_fixed.read_scenes(args.scenes)
-    random = [s for s in scenes if s["job"]["fb_en"]]
-    reference = expected(random, codebook, 0x40)
-    for scene, (peaks, qualifies) in zip(random, reference):
-        if peaks != scene["peaks"] or qualifies != scene["qualifies"]:
-            raise SystemExit(f"model differs from the scene file at scene {scene['job']['index']}")
-    exact = hd_fixed.run(random, codebook, FLOAT, 0x40)
-    masked = expected(random, codebook, 0x40, drop=False)
+    reference = [(s["peaks"], s["qualifies"]) for s in scenes]
+    exact = hd_fixed.run(scenes, codebook, FLOAT, args.floor)
+    for scene, result in zip(scenes, exact):
+        peaks = [(i, round(o), e) for i, o, e in result["peaks"]]
+        if scene["qualifies"] and peaks != scene["peaks"]:
+            raise SystemExit(f"floating-point emulation differs from the scene file at scene "
+                             f"{scene['job']['index']}")
+    qualifying = sum(1 for s in scenes if s["qualifies"])
 
-    rows = []
-    for name, change in STAGE_ROWS:
-        results = hd_fixed.run(random, codebook, dict(FLOAT, **change), 0x40)
-        median, high = score_error(masked, exact, results)
-        cells = [name, f"{median:.3g}", f"{high:.3g}"]
-        for expectation in (reference, masked):
-            index, qualifying, offset, matched = misses(expectation, results)
-            cells += [rate(index, qualifying), rate(offset, matched)]
-        rows.append(tuple(cells))
-    table(f"Stages alone, {build} build, floor 0x40, {count_qualifying(reference)} "
-          f"qualifying scenes ({count_qualifying(masked)} masked)",
-          ("quantized", "error median", "error p95", "index misses", "offset misses",
-           "masked index", "masked offset"), rows)
+    def run(rows):
+        return [measure(name, dict(FLOAT, **change), scenes, codebook, reference, exact,
+                        args.floor) for name, change in rows]
 
-    rows = []
-    counts = []
-    for floor in (0x40, 0x400):
-        model = expected(random, codebook, floor)
-        masked = expected(random, codebook, floor, drop=False)
-        counts.append(f"{count_qualifying(model)} ({count_qualifying(masked)} masked) "
-                      f"at 0x{floor:x}")
-        base = hd_fixed.run(random, codebook, FLOAT, floor)
-        for name, change in DESIGN_ROWS:
-            results = hd_fixed.run(random, codebook, dict(DESIGN, **change), floor)
-            median, high = score_error(masked, base, results)
-            cells = [name, f"0x{floor:x}", f"{median:.3g}", f"{high:.3g}"]
-            for reference in (model, masked):
-                index, qualifying, offset, matched = misses(reference, results)
-                cells += [rate(index, qualifying), rate(offset, matched)]
-            rows.append(tuple(cells))
-    table(f"Whole datapath, {build} build, qualifying scenes " + ", ".join(counts),
-          ("datapath", "floor", "error median", "error p95", "index misses", "offset misses",
-           "masked index", "masked offset"), rows)
-
-    rows = []
-    for floor in FLOORS:
-        model = expected(random, codebook, floor)
-        masked = expected(random, codebook, floor, drop=False)
-        design = hd_fixed.run(random, codebook, DESIGN, floor)
-        exact = hd_fixed.run(random, codebook, FLOAT, floor)
-        index, qualifying, offset, matched = misses(model, exact)
-        cells = [f"0x{floor:x}", f"{qualifying} ({count_qualifying(masked)})",
-                 rate(index, qualifying)]
-        for reference in (model, masked):
-            index, qualifying, offset, matched = misses(reference, design)
-            cells += [rate(index, qualifying), rate(offset, matched)]
-        rows.append(tuple(cells))
-    table(f"Rank floor on both sides, {build} build",
-          ("floor", "qualifying", "float index", "design index", "design offset", "masked index",
-           "masked offset"), rows)
-
-    # r_kk of a floating-point QR of the model's basis within a factor of two of the floor
-    first = random[:args.near]
-    full = np.array([r["rdiag"] for r in hd_fixed.run(first, codebook, FLOAT, 0x40)])
-    near_full = int(np.sum(((full >= 0x20) & (full <= 0x80)).any(axis=1)))
-    near_model = 0
-    for scene in first:
-        job = scene["job"]
-        cov = hd_model.covariance(scene["samples"], job["num_ch"], job["num_sub"])
-        basis = hd_model.basis(cov, job["num_basis"], job["fb_en"])
-        kept = []
-        near = False
-        for k in range(job["num_basis"]):
-            r_kk = np.abs(np.linalg.qr(basis[:, kept + [k]])[1][-1, -1])
-            near |= 0x20 <= r_kk <= 0x80
-            if r_kk >= 0x40:
-                kept.append(k)
-        near_model += near
-    print(f"r_kk within a factor of two of 0x40 in the first {len(first)} scenes: "
-          f"{near_full} (full QR), {near_model} (model QR, columns below the floor left out)")
+    if args.sweep:
+        table(f"Micro-rotations and fraction bits, {build} build, {qualifying} qualifying scenes",
+              HEADER, run(width_rows(24)))
+        table(f"Q^H width, {build} build", HEADER, run(qh_rows(QR["iters"], QR["frac"])))
+    table(f"Stages alone, {build} build, floor 0x{args.floor:x}, {qualifying} qualifying scenes",
+          HEADER, run(stage_rows()))
+    table(f"Whole datapath, {build} build",
+          HEADER, run([("as built", DESIGN), ("20-bit words, 20 steps (previous)", NARROW)]))
 
 
 if __name__ == "__main__":

@@ -1,4 +1,9 @@
+#!/usr/bin/env python3
 """Bit-level emulation of the estimator datapath, with each stage's precision as an option."""
+
+import argparse
+import struct
+import zlib
 
 import numpy as np
 import scipy.linalg
@@ -8,9 +13,10 @@ import hd_model
 # datapath as built, a stage set to None runs in floating point
 DESIGN = {
     "cond": True,
-    "basis": {"msb": 15, "round": True},
-    "qr": {"iters": 20, "frac": 10, "guard": 2, "round_steps": False, "word": 20,
+    "basis": {"msb": 19, "round": True},
+    "qr": {"iters": 22, "frac": 6, "guard": 2, "round_steps": False, "word": 24,
            "phase_frac": 4, "gain_frac": 24, "gain_slice": 8, "keep": 6},
+    "qh": {"width": 20},
     "match": {"frac_bits": 2, "extra": 0},
     "peak": {"quot_bits": 16, "round": True},
 }
@@ -76,7 +82,7 @@ def basis(cov, num_basis, fb_en, option):
     if option is None:
         return hd_model.basis(cov, num_basis, fb_en)
     if option["round"] is None:
-        return hd_model.basis(cov, num_basis, fb_en) * 2.0 ** (option["msb"] - 15)
+        return hd_model.basis(cov, num_basis, fb_en) * 2.0 ** (option["msb"] - 19)
     mirror = np.conj(cov[::-1, ::-1]) if fb_en else cov
     total = cov[:, :num_basis] + mirror[:, :num_basis]
     top = max(np.abs(total.real).max(), np.abs(total.imag).max())
@@ -233,6 +239,15 @@ def qr_float(b):
     return qh, np.abs(np.diagonal(r, axis1=1, axis2=2))
 
 
+def round_qh(qh, width):
+    """Rows of Q^H rounded to the width handed to hd_match, at the scale of a 20-bit word."""
+    scale = 2.0 ** (width - 20)
+    limit = 2.0 ** (width - 1) - 1
+    parts = [np.clip(np.floor(part * scale + 0.5), -limit, limit) / scale
+             for part in (qh.real, qh.imag)]
+    return parts[0] + 1j * parts[1]
+
+
 def qr_drop(b, rank_floor):
     """The model's QR, which leaves a column below the floor out and orthogonalizes the rest."""
     kept = []
@@ -248,26 +263,33 @@ def qr_drop(b, rank_floor):
     return kept, q, np.array(r_kk)
 
 
-def scores(qh, valid, codebook, option):
+def scores(qh, valid, codebook, option, width=20):
     """Scores of a batch in the unit of the design's score, |q^H a|^2 / 2^36 with q scaled by 2^17.
 
-    Returns the raw values and their unit, which is finer than one when the score is widened.
+    qh is at the scale of a 20-bit word and enters hd_match as parts of the given width. Returns
+    the raw values and their unit, which is finer than one when the score is widened.
     """
     words = codebook.T
     mask = valid[:, :, None]
     if option is None:
         return (np.abs(qh @ words) ** 2 * mask).sum(axis=1) / 2.0 ** 36, 1.0
-    acc = qh @ words
+
+    # every product and sum is an integer below 2^53, so float64 keeps them exact
+    acc = (qh * 2.0 ** (width - 20)) @ words
     frac = option["frac_bits"]
     extra = option["extra"]
+    score_shift = 2 * width - 4
+    acc_shift = (score_shift - 12) // 2
+    square_shift = 12 - frac
+    cross_shift = score_shift - acc_shift - 1 - frac
     total = 0
     for part in (acc.real, acc.imag):
-        # acc = high * 2^12 + low, and low^2 is left out
-        high = np.floor(part / 2.0 ** 12)
-        low = part - high * 2.0 ** 12
+        # acc = high * 2^acc_shift + low, and low^2 is left out
+        high = np.floor(part / 2.0 ** acc_shift)
+        low = part - high * 2.0 ** acc_shift
         high = np.clip(high, -2.0 ** 23, 2.0 ** 23 - 1)
-        square = np.floor((high * high + 2.0 ** (11 - frac)) / 2.0 ** (12 - frac))
-        cross = np.floor((high * low + 2.0 ** (22 - frac)) / 2.0 ** (23 - frac))
+        square = np.floor((high * high + 2.0 ** (square_shift - 1)) / 2.0 ** square_shift)
+        cross = np.floor((high * low + 2.0 ** (cross_shift - 1)) / 2.0 ** cross_shift)
         total = total + square + cross
     total = (total * mask).sum(axis=1)
     if frac > extra:
@@ -321,7 +343,7 @@ def find_peaks(score, job, option):
     return peaks
 
 
-def run(scenes, codebook, precision, rank_floor=0x20, drop=False):
+def run(scenes, codebook, precision, rank_floor=hd_model.RANK_FLOOR, drop=False):
     """Emulate every scene at the given precision.
 
     With drop set and every stage in floating point, a column below the floor is left out of
@@ -349,12 +371,15 @@ def run(scenes, codebook, precision, rank_floor=0x20, drop=False):
             rdiag[number, kept] = r_kk
     else:
         qh, rdiag = qr_float(b)
-    # the floor is set in the scale of a basis whose largest part lies at bit 15
+    if precision.get("qh") is not None:
+        qh = round_qh(qh, precision["qh"]["width"])
+    # the floor is set in the scale of a basis whose largest part lies at bit 19
     if precision["basis"] is not None:
-        rank_floor = rank_floor * 2.0 ** (precision["basis"]["msb"] - 15)
+        rank_floor = rank_floor * 2.0 ** (precision["basis"]["msb"] - 19)
     valid = (rdiag >= rank_floor) & (rdiag > 0)
     words = codebook[:job["cw_count"], :job["num_ch"]]
-    values, unit = scores(qh, valid, words, precision["match"])
+    width = precision["qh"]["width"] if precision.get("qh") is not None else 20
+    values, unit = scores(qh, valid, words, precision["match"], width)
     results = []
     for number in range(len(scenes)):
         score = values[number]
@@ -375,3 +400,50 @@ def compare(expected, seen):
         elif abs(found[index] - offset) > TOLERANCE:
             offset_misses.append(index)
     return matched, offset_misses
+
+
+def rank(rdiag, num_basis, rank_frac, rank_floor):
+    """Rank as hd_qr forms it, both limits in the scale of the basis."""
+    values = [int(v) for v in rdiag[:num_basis]]
+    threshold = (rank_frac * max(values)) >> 16
+    return sum(1 for v in values if v >= rank_floor and v >= threshold)
+
+
+def signature(scene, codebook, rank_frac=0x100, rank_floor=hd_model.RANK_FLOOR):
+    """Self-test signature of one scene: CRC-32 over its scores and the record's result bytes."""
+    job = scene["job"]
+    result = run([scene], codebook, DESIGN, rank_floor)[0]
+    job_rank = rank(result["rdiag"], job["num_basis"], rank_frac, rank_floor)
+    peaks = result["peaks"]
+    score = [int(v) for v in result["score"]]
+    edge_mask = sum(1 << p for p, (_, _, edge) in enumerate(peaks) if edge)
+    exponent = hd_model.block_exponent(scene["samples"])
+    data = b"".join(struct.pack("<I", v) for v in score)
+    data += struct.pack("<BBbB4x", job_rank, len(peaks), exponent, edge_mask)
+    for p in range(4):
+        if p < len(peaks):
+            index, offset, _ = peaks[p]
+            data += struct.pack("<HhI", index, int(offset), score[index])
+        else:
+            data += bytes(8)
+    return zlib.crc32(data) & 0xFFFFFFFF
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Expected self-test signature of a scene.")
+    parser.add_argument("--scenes", required=True, help="scene file the testbench loads")
+    parser.add_argument("--scene", type=int, default=0, help="scene placed as the self-test object")
+    parser.add_argument("--rank-frac", type=lambda v: int(v, 0), default=0x100)
+    parser.add_argument("--rank-floor", type=lambda v: int(v, 0), default=hd_model.RANK_FLOOR)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    _, codebook, scenes = read_scenes(args.scenes)
+    value = signature(scenes[args.scene], codebook, args.rank_frac, args.rank_floor)
+    with open(args.out, "w") as out:
+        out.write(f"{value:08x}\n")
+    print(f"self-test signature {value:08x} of scene {args.scene} of {args.scenes}")
+
+
+if __name__ == "__main__":
+    main()

@@ -5,6 +5,9 @@ import scipy.linalg
 
 MARGIN = 10 ** (0.5 / 10)
 
+# reset value of RANK_FLOOR, in the scale of the basis
+RANK_FLOOR = 0x10
+
 
 def block_exponent(samples):
     peak = int(max(np.abs(samples.real).max(), np.abs(samples.imag).max()))
@@ -32,8 +35,8 @@ def basis(cov, num_basis, fb_en):
         out = cov[:, :num_basis].copy()
     top = max(np.abs(out.real).max(), np.abs(out.imag).max())
     if top > 0:
-        # scale the largest part into [2^15, 2^16) as the hardware does
-        out *= 2.0 ** (15 - np.floor(np.log2(top)))
+        # scale the largest part into [2^19, 2^20) as the hardware does
+        out *= 2.0 ** (19 - np.floor(np.log2(top)))
     return out
 
 
@@ -49,7 +52,7 @@ def orthonormalize(b, rank_frac, rank_floor):
     top = max(rdiag) if rdiag else 0.0
     limit = rank_frac / 65536.0 * top
     rank = sum(1 for r in rdiag if r >= rank_floor and r >= limit and r > 0)
-    # a rank near either limit may go either way in 20 bits, so it is compared only when clear
+    # a rank near either limit may go either way in the array, so it is compared only when clear
     rank_clear = all(not 0.8 * rank_floor <= r <= 1.25 * rank_floor
                      and not 0.8 * limit <= r <= 1.25 * limit for r in rdiag)
     return q, rank, rank_clear
@@ -103,7 +106,7 @@ def find_peaks(score, num_angles, thr_frac):
     return peaks, qualifies
 
 
-def estimate(samples, codebook, job, rank_frac=0x100, rank_floor=0x20):
+def estimate(samples, codebook, job, rank_frac=0x100, rank_floor=RANK_FLOOR):
     exponent = block_exponent(samples)
     cov = covariance(samples, job["num_ch"], job["num_sub"])
     b = basis(cov, job["num_basis"], job["fb_en"])

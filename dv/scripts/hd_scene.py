@@ -121,7 +121,7 @@ def main():
     parser.add_argument("--kind", default="random",
                         choices=["random", "zero", "zero_channel", "same_channels", "fullscale",
                                  "rank"])
-    parser.add_argument("--rank-floor", type=lambda v: int(v, 0), default=0x20,
+    parser.add_argument("--rank-floor", type=lambda v: int(v, 0), default=hd_model.RANK_FLOOR,
                         help="absolute floor on r_kk in the scale of the basis, as RANK_FLOOR")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
