@@ -67,6 +67,16 @@ case $test_name in
     ;;
 esac
 
+# the self-test object is the first scene, and its signature comes from the emulation
+case $test_name in
+  selftest | throughput_st)
+    st_scenes=dv/tests/cases/frame_$build.txt
+    [ "$test_name" = throughput_st ] && st_scenes=$out/scenes_${test_name}_$jobs.txt
+    python3 dv/scripts/hd_fixed.py --scenes "$st_scenes" --out "$out/signature_${test_name}_$seed.txt"
+    plusargs+=(+ST_SIG="$out/signature_${test_name}_$seed.txt")
+    ;;
+esac
+
 # file list for the build, from the shipped lists only
 filelist=$out/files.f
 {

@@ -454,9 +454,29 @@ task automatic st_run(st_outcome_e outcome, string what, logic [7:0] fault = Fau
   end
 endtask
 
-// known answer: the first run gives the signature, and it must repeat
+// expected signature, written by the emulation into the file named by +ST_SIG
+function automatic logic [31:0] st_model_signature();
+  string path;
+  int fd;
+  logic [31:0] value = 32'h0;
+  if (!$value$plusargs("ST_SIG=%s", path)) begin
+    fail("no +ST_SIG file with the model's self-test signature");
+    return value;
+  end
+  fd = $fopen(path, "r");
+  if (fd == 0) begin
+    fail({"cannot open the self-test signature file ", path});
+    return value;
+  end
+  if ($fscanf(fd, "%h", value) != 1) fail({"no signature in ", path});
+  $fclose(fd);
+  return value;
+endfunction
+
+// known answer: the first run must give the model's signature, which then becomes ST_EXP_SIG
 task automatic st_learn(string what);
   logic [31:0] enables, signature;
+  logic [31:0] expected = st_model_signature();
   st_outcome_e first;
   reg_read(RegFaultEnable, enables);
   reg_write(RegFaultEnable, enables & ~32'(1 << FsStMismatch));
@@ -467,13 +487,16 @@ task automatic st_learn(string what);
   first = (signature == 32'h0) ? StPass : StMismatch;
   selftest.count(first);
   st_check_counts({what, " first run"});
-  selftest.signature = signature;
+  $display("self-test: signature %08x, model %08x, on bank %0d", signature, expected, st_bank);
+  if (signature != expected) begin
+    fail($sformatf("%s: ST_LAST_SIG %08x, model %08x", what, signature, expected));
+  end
+  selftest.signature = expected;
   selftest.signature_known = 1;
-  reg_write(RegStExpSig, signature);
+  reg_write(RegStExpSig, expected);
   reg_write(RegFaultEnable, enables);
   clear_faults();
   st_run(StPass, {what, " second run"});
-  $display("self-test: signature %08x on bank %0d", signature, st_bank);
 endtask
 
 // fault pair, safe state and interrupts after an outcome
