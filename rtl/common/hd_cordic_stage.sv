@@ -25,9 +25,6 @@ module hd_cordic_stage #(
     output logic dir_o
 );
 
-  localparam int unsigned HighW = Width / 4;
-  localparam int unsigned LowW = Width - HighW;
-
   logic dir_q;
   logic clockwise;
   logic signed [Width-1:0] x_shifted;
@@ -38,19 +35,6 @@ module hd_cordic_stage #(
   (* keep *) logic signed [Width-1:0] x_minus;
   (* keep *) logic signed [Width-1:0] y_plus;
   (* keep *) logic signed [Width-1:0] y_minus;
-
-  // Each adder is split, with its upper part formed for both carries, because synthesis builds a
-  // plain 32-bit sum as one ripple chain that misses the clock.
-  function automatic logic [Width-1:0] add_select(logic [Width-1:0] a, logic [Width-1:0] b,
-                                                  logic carry_in);
-    logic [LowW:0] low;
-    logic [HighW-1:0] high_carry;
-    logic [HighW-1:0] high_plain;
-    low = {1'b0, a[LowW-1:0]} + {1'b0, b[LowW-1:0]} + (LowW + 1)'(carry_in);
-    high_plain = a[Width-1:LowW] + b[Width-1:LowW];
-    high_carry = a[Width-1:LowW] + b[Width-1:LowW] + 1'b1;
-    return {low[LowW] ? high_carry : high_plain, low[LowW-1:0]};
-  endfunction
 
   // direction of this micro-rotation
   always_comb begin
@@ -70,10 +54,41 @@ module hd_cordic_stage #(
   // run beside the adders instead of ahead of them. The sums are kept, because synthesis would
   // otherwise merge a sum and a difference chosen against each other into one adder with the
   // select on its input.
-  assign x_plus = add_select(x_i, y_shifted, 1'b0);
-  assign x_minus = add_select(x_i, ~y_shifted, 1'b1);
-  assign y_plus = add_select(y_i, x_shifted, 1'b0);
-  assign y_minus = add_select(y_i, ~x_shifted, 1'b1);
+  hd_add_split #(
+      .Width(Width)
+  ) u_x_plus (
+      .a_i    (x_i),
+      .b_i    (y_shifted),
+      .carry_i(1'b0),
+      .sum_o  (x_plus)
+  );
+
+  hd_add_split #(
+      .Width(Width)
+  ) u_x_minus (
+      .a_i    (x_i),
+      .b_i    (~y_shifted),
+      .carry_i(1'b1),
+      .sum_o  (x_minus)
+  );
+
+  hd_add_split #(
+      .Width(Width)
+  ) u_y_plus (
+      .a_i    (y_i),
+      .b_i    (x_shifted),
+      .carry_i(1'b0),
+      .sum_o  (y_plus)
+  );
+
+  hd_add_split #(
+      .Width(Width)
+  ) u_y_minus (
+      .a_i    (y_i),
+      .b_i    (~x_shifted),
+      .carry_i(1'b1),
+      .sum_o  (y_minus)
+  );
 
   always_comb begin
     if (ident_i) begin

@@ -1,50 +1,50 @@
 module hd_match
   import hd_pkg::*;
 #(
-  parameter hd_cfg_t Cfg = HdCfgLarge,
-  parameter int unsigned ReadLatency = CbReadLatency,
-  localparam int unsigned WordsPerCw = Cfg.NumCh / Cfg.MatchElems,
-  localparam int unsigned BankWords = Cfg.BankCodewords * WordsPerCw,
-  localparam int unsigned BankAddrW = $clog2(BankWords)
+    parameter hd_cfg_t Cfg = HdCfgLarge,
+    parameter int unsigned ReadLatency = CbReadLatency,
+    localparam int unsigned WordsPerCw = Cfg.NumCh / Cfg.MatchElems,
+    localparam int unsigned BankWords = Cfg.BankCodewords * WordsPerCw,
+    localparam int unsigned BankAddrW = $clog2(BankWords)
 ) (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic clear_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
 
-  // rows of Q^H
-  input logic qh_valid_i,
-  output logic qh_ready_o,
-  input hd_job_t qh_job_i,
-  input hd_cplx_qh_t [Cfg.NumCh-1:0] qh_row_i,
-  // verilator lint_off UNUSEDSIGNAL
-  // scoring needs only the row valid flag, which already carries the floor decision on r_kk
-  input logic [QrW-1:0] qh_rdiag_i,
-  // verilator lint_on UNUSEDSIGNAL
-  input logic qh_row_valid_i,
-  input logic qh_first_i,
-  input logic qh_last_i,
+    // rows of Q^H
+    input logic qh_valid_i,
+    output logic qh_ready_o,
+    input hd_job_t qh_job_i,
+    input hd_cplx_qh_t [Cfg.NumCh-1:0] qh_row_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // scoring needs only the row valid flag, which already carries the floor decision on r_kk
+    input logic [QrW-1:0] qh_rdiag_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic qh_row_valid_i,
+    input logic qh_first_i,
+    input logic qh_last_i,
 
-  // codebook read port
-  output logic cb_rd_en_o,
-  output logic [1:0] cb_rd_bank_o,
-  output logic [BankAddrW-1:0] cb_rd_addr_o,
-  input logic [Cfg.AxiDataW-1:0] cb_rd_data_i,
-  input logic cb_rd_uncorr_i,
+    // codebook read port
+    output logic cb_rd_en_o,
+    output logic [1:0] cb_rd_bank_o,
+    output logic [BankAddrW-1:0] cb_rd_addr_o,
+    input logic [Cfg.AxiDataW-1:0] cb_rd_data_i,
+    input logic cb_rd_uncorr_i,
 
-  // scores
-  output logic score_valid_o,
-  input logic score_ready_i,
-  output hd_job_t score_job_o,
-  output logic [ScoreW-1:0] score_o,
-  output logic score_first_o,
-  output logic score_last_o,
+    // scores
+    output logic score_valid_o,
+    input logic score_ready_i,
+    output hd_job_t score_job_o,
+    output logic [ScoreW-1:0] score_o,
+    output logic score_first_o,
+    output logic score_last_o,
 
-  // credit and bank release
-  output logic credit_return_o,
-  output logic use_dec_o,
-  output logic [1:0] use_dec_bank_o,
+    // credit and bank release
+    output logic credit_return_o,
+    output logic use_dec_o,
+    output logic [1:0] use_dec_bank_o,
 
-  output hd_stage_mon_t stage_mon_o
+    output hd_stage_mon_t stage_mon_o
 );
 
   localparam int unsigned Rows = Cfg.MatchRows;
@@ -365,11 +365,36 @@ module hd_match
   logic signed [SumW-1:0] lane_re_q[LaneLevels+1][Rows][Elems];
   logic signed [SumW-1:0] lane_im_q[LaneLevels+1][Rows][Elems];
 
+  logic signed [CplxW-1:0] cplx_re[Rows][Elems];
+  logic signed [CplxW-1:0] cplx_im[Rows][Elems];
+
+  for (genvar k = 0; k < Rows; k++) begin : g_cplx_row
+    for (genvar e = 0; e < Elems; e++) begin : g_cplx_elem
+      hd_add_split #(
+          .Width(CplxW)
+      ) u_re (
+          .a_i    (CplxW'(prod_rr_q[k][e])),
+          .b_i    (~CplxW'(prod_ii_q[k][e])),
+          .carry_i(1'b1),
+          .sum_o  (cplx_re[k][e])
+      );
+
+      hd_add_split #(
+          .Width(CplxW)
+      ) u_im (
+          .a_i    (CplxW'(prod_ri_q[k][e])),
+          .b_i    (CplxW'(prod_ir_q[k][e])),
+          .carry_i(1'b0),
+          .sum_o  (cplx_im[k][e])
+      );
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < Rows; k++) begin
       for (int e = 0; e < Elems; e++) begin
-        lane_re_q[0][k][e] <= SumW'(CplxW'(prod_rr_q[k][e]) - CplxW'(prod_ii_q[k][e]));
-        lane_im_q[0][k][e] <= SumW'(CplxW'(prod_ri_q[k][e]) + CplxW'(prod_ir_q[k][e]));
+        lane_re_q[0][k][e] <= SumW'(cplx_re[k][e]);
+        lane_im_q[0][k][e] <= SumW'(cplx_im[k][e]);
       end
     end
     for (int l = 1; l <= LaneLevels; l++) begin
@@ -420,10 +445,10 @@ module hd_match
   localparam int unsigned TotalW = MagW + RowLevels;
   localparam logic signed [TotalW-1:0] ScoreMax = {{(TotalW - ScoreW) {1'b0}}, {ScoreW{1'b1}}};
 
-  logic signed [HighW-1:0] high_re_q[Rows];
-  logic signed [HighW-1:0] high_im_q[Rows];
-  logic signed [AccShift:0] low_re_q[Rows];
-  logic signed [AccShift:0] low_im_q[Rows];
+  logic signed [ HighW-1:0] high_re_q[Rows];
+  logic signed [ HighW-1:0] high_im_q[Rows];
+  logic signed [AccShift:0] low_re_q [Rows];
+  logic signed [AccShift:0] low_im_q [Rows];
 
   function automatic logic signed [HighW-1:0] high_part(logic signed [AccW-AccShift-1:0] shifted);
     if (shifted > (AccW - AccShift)'((1 << (HighW - 1)) - 1)) begin
@@ -453,8 +478,8 @@ module hd_match
     for (int k = 0; k < Rows; k++) begin
       square_re_q[k] <= SquareW'(high_re_q[k] * high_re_q[k]) + SquareW'(1 << (SquareShift - 1));
       square_im_q[k] <= SquareW'(high_im_q[k] * high_im_q[k]) + SquareW'(1 << (SquareShift - 1));
-      cross_re_q[k] <= CrossW'(high_re_q[k] * low_re_q[k]) + CrossW'(1 << (CrossShift - 1));
-      cross_im_q[k] <= CrossW'(high_im_q[k] * low_im_q[k]) + CrossW'(1 << (CrossShift - 1));
+      cross_re_q[k]  <= CrossW'(high_re_q[k] * low_re_q[k]) + CrossW'(1 << (CrossShift - 1));
+      cross_im_q[k]  <= CrossW'(high_im_q[k] * low_im_q[k]) + CrossW'(1 << (CrossShift - 1));
     end
   end
 
@@ -515,40 +540,40 @@ module hd_match
   always_comb begin
     score_in.score = score_q;
     score_in.first = ctrl_q[StScore].cw_first;
-    score_in.last = ctrl_q[StScore].cw_last;
-    score_in.ecc = ctrl_q[StScore].ecc;
+    score_in.last  = ctrl_q[StScore].cw_last;
+    score_in.ecc   = ctrl_q[StScore].ecc;
   end
 
   hd_fifo #(
-    .T    (score_entry_t),
-    .Depth(ScoreDepth)
+      .T    (score_entry_t),
+      .Depth(ScoreDepth)
   ) u_score_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .clear_i    (clear_i),
-    .in_valid_i (score_pushed),
-    .in_ready_o (score_in_ready),
-    .in_data_i  (score_in),
-    .out_valid_o(score_out_valid),
-    .out_ready_i(score_ready_i && token_out_valid),
-    .out_data_o (score_head),
-    .count_o    (score_count)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (score_pushed),
+      .in_ready_o (score_in_ready),
+      .in_data_i  (score_in),
+      .out_valid_o(score_out_valid),
+      .out_ready_i(score_ready_i && token_out_valid),
+      .out_data_o (score_head),
+      .count_o    (score_count)
   );
 
   hd_fifo #(
-    .T    (hd_job_t),
-    .Depth(TokenDepth)
+      .T    (hd_job_t),
+      .Depth(TokenDepth)
   ) u_token_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .clear_i    (clear_i),
-    .in_valid_i (issue_fire && !started_q),
-    .in_ready_o (token_ready),
-    .in_data_i  (half_job_q[score_half_q]),
-    .out_valid_o(token_out_valid),
-    .out_ready_i(score_fire && score_head.last),
-    .out_data_o (token_head),
-    .count_o    (token_count)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (issue_fire && !started_q),
+      .in_ready_o (token_ready),
+      .in_data_i  (half_job_q[score_half_q]),
+      .out_valid_o(token_out_valid),
+      .out_ready_i(score_fire && score_head.last),
+      .out_data_o (token_head),
+      .count_o    (token_count)
   );
 
   assign score_valid_o = score_out_valid && token_out_valid;

@@ -1,4 +1,5 @@
 rtl/pkg/hd_pkg.sv
 rtl/common/hd_fifo.sv
+rtl/common/hd_add_split.sv
 rtl/match/hd_match.sv
 dv/unit/match/tb_match.sv

@@ -1,6 +1,7 @@
 rtl/pkg/hd_pkg.sv
 rtl/qr/hd_qr_pkg.sv
 rtl/common/hd_fifo.sv
+rtl/common/hd_add_split.sv
 rtl/common/hd_cordic_stage.sv
 rtl/qr/hd_qr_cordic.sv
 rtl/qr/hd_qr_proc.sv
