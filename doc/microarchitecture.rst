@@ -393,7 +393,7 @@ Every miss of these runs is assigned to one class by::
 
    python3 dv/scripts/hd_classify.py \
        --log build/verif/small/accuracy_verilator_1.log \
-       --scenes build/verif/small/scenes_accuracy_2000.txt
+       --scenes build/verif/small/scenes_accuracy_2000_1.txt
 
 and likewise for the other runs. The scene file is that of the run, which
 ``dv/run.sh`` rewrites at every seed. The classifier first requires the

@@ -62,8 +62,8 @@ case $test_name in
     fi
     jobs=${JOBS:-2000}
     python3 dv/scripts/hd_scene.py --build "$build" --jobs "$jobs" --seed "$seed" \
-      --out "$out/scenes_${test_name}_$jobs.txt"
-    plusargs+=(+CASES="$out/scenes_${test_name}_$jobs.txt" +JOBS="$jobs" +TIMEOUT=$((jobs * 5000 + 500000)))
+      --out "$out/scenes_${test_name}_${jobs}_$seed.txt"
+    plusargs+=(+CASES="$out/scenes_${test_name}_${jobs}_$seed.txt" +JOBS="$jobs" +TIMEOUT=$((jobs * 5000 + 500000)))
     ;;
 esac
 
@@ -71,7 +71,7 @@ esac
 case $test_name in
   selftest | throughput_st)
     st_scenes=dv/tests/cases/frame_$build.txt
-    [ "$test_name" = throughput_st ] && st_scenes=$out/scenes_${test_name}_$jobs.txt
+    [ "$test_name" = throughput_st ] && st_scenes=$out/scenes_${test_name}_${jobs}_$seed.txt
     python3 dv/scripts/hd_fixed.py --scenes "$st_scenes" --out "$out/signature_${test_name}_$seed.txt"
     plusargs+=(+ST_SIG="$out/signature_${test_name}_$seed.txt")
     ;;
