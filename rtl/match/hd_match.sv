@@ -397,13 +397,39 @@ module hd_match
         lane_im_q[0][k][e] <= SumW'(cplx_im[k][e]);
       end
     end
-    for (int l = 1; l <= LaneLevels; l++) begin
-      for (int k = 0; k < Rows; k++) begin
-        for (int e = 0; e < Elems; e++) begin
-          if (e < (Elems >> l)) begin
-            lane_re_q[l][k][e] <= lane_re_q[l-1][k][2*e] + lane_re_q[l-1][k][2*e+1];
-            lane_im_q[l][k][e] <= lane_im_q[l-1][k][2*e] + lane_im_q[l-1][k][2*e+1];
-          end else begin
+  end
+
+  for (genvar l = 1; l <= LaneLevels; l++) begin : g_lane_level
+    for (genvar k = 0; k < Rows; k++) begin : g_lane_row
+      for (genvar e = 0; e < Elems; e++) begin : g_lane_elem
+        if (e < (Elems >> l)) begin : g_sum
+          logic [SumW-1:0] sum_re;
+          logic [SumW-1:0] sum_im;
+
+          hd_add_split #(
+              .Width(SumW)
+          ) u_re (
+              .a_i    (lane_re_q[l-1][k][2*e]),
+              .b_i    (lane_re_q[l-1][k][2*e+1]),
+              .carry_i(1'b0),
+              .sum_o  (sum_re)
+          );
+
+          hd_add_split #(
+              .Width(SumW)
+          ) u_im (
+              .a_i    (lane_im_q[l-1][k][2*e]),
+              .b_i    (lane_im_q[l-1][k][2*e+1]),
+              .carry_i(1'b0),
+              .sum_o  (sum_im)
+          );
+
+          always_ff @(posedge clk_i) begin
+            lane_re_q[l][k][e] <= sum_re;
+            lane_im_q[l][k][e] <= sum_im;
+          end
+        end else begin : g_idle
+          always_ff @(posedge clk_i) begin
             lane_re_q[l][k][e] <= '0;
             lane_im_q[l][k][e] <= '0;
           end
@@ -416,15 +442,36 @@ module hd_match
   logic signed [AccW-1:0] acc_re_q[Rows];
   logic signed [AccW-1:0] acc_im_q[Rows];
 
-  always_ff @(posedge clk_i) begin
-    for (int k = 0; k < Rows; k++) begin
-      if (ctrl_q[StLaneSum].word == '0) begin
-        acc_re_q[k] <= AccW'(lane_re_q[LaneLevels][k][0]);
-        acc_im_q[k] <= AccW'(lane_im_q[LaneLevels][k][0]);
-      end else begin
-        acc_re_q[k] <= acc_re_q[k] + AccW'(lane_re_q[LaneLevels][k][0]);
-        acc_im_q[k] <= acc_im_q[k] + AccW'(lane_im_q[LaneLevels][k][0]);
-      end
+  for (genvar k = 0; k < Rows; k++) begin : g_acc
+    logic [AccW-1:0] base_re;
+    logic [AccW-1:0] base_im;
+    logic [AccW-1:0] next_re;
+    logic [AccW-1:0] next_im;
+
+    assign base_re = (ctrl_q[StLaneSum].word == '0) ? '0 : acc_re_q[k];
+    assign base_im = (ctrl_q[StLaneSum].word == '0) ? '0 : acc_im_q[k];
+
+    hd_add_split #(
+        .Width(AccW)
+    ) u_re (
+        .a_i    (base_re),
+        .b_i    (AccW'(lane_re_q[LaneLevels][k][0])),
+        .carry_i(1'b0),
+        .sum_o  (next_re)
+    );
+
+    hd_add_split #(
+        .Width(AccW)
+    ) u_im (
+        .a_i    (base_im),
+        .b_i    (AccW'(lane_im_q[LaneLevels][k][0])),
+        .carry_i(1'b0),
+        .sum_o  (next_im)
+    );
+
+    always_ff @(posedge clk_i) begin
+      acc_re_q[k] <= next_re;
+      acc_im_q[k] <= next_im;
     end
   end
 
