@@ -88,12 +88,15 @@ Weaknesses
    * - Where
      - Weakness
    * - Team simulator
-     - ``make test-4state`` runs the top-level tests in the team simulator
-       from a random start state, outside CI. There ``reset`` fails on both
-       builds, although every testbench check passes: design assertions fire
-       in hd_secded_dec, hd_qr and (large build) hd_qr_proc after the first
-       engine reset. Verilator passes the same test. The unit testbenches run
-       in the team simulator by hand only.
+     - ``make test-4state`` starts the design in two states from a random
+       state, so an unknown value inside the design does not show there. The
+       top-level tests starting from X are run by hand only, and so are the
+       unit testbenches in the team simulator.
+   * - Gate-level test
+     - ``make gate`` runs one test (``frame``) on the small build's netlist.
+       It leaves out the design's assertions, the formal checkers bound into
+       the units and the codebook backdoor, so ``reload`` and ``selftest``
+       cannot run on the netlist. The large build's netlist is not simulated.
    * - Planted faults
      - Row M22 is waived with its reason in ``dv/mutants/waived.tsv``. The
        equivalence proof of M07 in the large build did not finish within an

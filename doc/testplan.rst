@@ -143,7 +143,7 @@ slverr      SLVERR mid-snapshot, DECERR on a descriptor, a record write         
             retried once, retries run out (ring stops, writes nothing more),                            S pass        S pass
             host recovery
 reset       rst_ni and engine reset with a W burst open and reads               DR4, DR5, use case 5    V pass,       V pass,
-            outstanding, then each reset with the block idle, with only reads                           S fail        S fail
+            outstanding, then each reset with the block idle, with only reads                           S pass        S pass
             open and with no transfer open while a job computes, recovery
             with every record once after each, then SLVERR on record k, OKAY
             on k + 1, rst_ni, recovery. The first access after rst_ni waits
@@ -164,8 +164,8 @@ safe        Safe state from a class-2 source with jobs in the pipeline and a    
             2,000-cycle watchdog bound: no AXI request, no record, no stage                             S pass        S pass
             watchdog, the own counter at its period, kept after the status is
             cleared, left by engine reset and by rst_ni
-bank        Bank 1 holds the codewords in reverse order and is reloaded while   Use case 4              V pass        V pass
-            rings 2 and 3 run on bank 0: a load queued behind a job that
+bank        Bank 1 holds the codewords in reverse order and is reloaded while   Use case 4              V pass,       V pass,
+            rings 2 and 3 run on bank 0: a load queued behind a job that                                S pass        S pass
             holds the bank, a job admitted meanwhile (0x41), a failed load
             (0x41 afterwards), a good load. Every record equals the one of the
             same scene and content on a quiet bank, and reversed codewords
@@ -181,7 +181,7 @@ stray       Under traffic on all four rings: a stray R beat on an idle ID, a    
             FAULT_FIRST names it, every record is right and every job has
             exactly one
 progerr     Ring-position writes to an enabled ring with jobs in flight and to  Registers               V pass,       V pass,
-            a disabled ring that is not idle: pslverr, nothing changed,                                 S fail        S fail
+            a disabled ring that is not idle: pslverr, nothing changed,                                 S pass        S pass
             PROG_ERROR bit, programming error source and fault pair, records
             and CPL_PROD right. DESC_CONS written in the first cycle after
             the read that shows IDLE is taken, and the rewound job rewrites
@@ -190,9 +190,10 @@ progerr     Ring-position writes to an enabled ring with jobs in flight and to  
             one is pending (PROG_ERROR bits 4 to 6), the value checks that
             leave PROG_ERROR clear, and a second ENG_RESET during an engine
             reset
-throughput  Cycles per record in steady state and worst latency, at read        Throughput, latency,    V pass        V pass
-            latency 100 to 400 with write back-pressure (2,000 jobs)            DR9
-accuracy    Peak indices and offsets over 2,000 random scenes                   Accuracy                V fail        V fail
+throughput  Cycles per record in steady state and worst latency, at read        Throughput, latency,    V pass,       V pass,
+            latency 100 to 400 with write back-pressure (2,000 jobs)            DR9                     S pass        S pass
+accuracy    Peak indices and offsets over 2,000 random scenes                   Accuracy                V fail,       V fail,
+                                                                                                        S fail        S fail
 ==========  ==================================================================  ======================  ============  ============
 
 Bit flips through the RAM backdoor (use case 4) and the self-test are tested
@@ -272,7 +273,8 @@ throughput_st  The throughput run (2,000 jobs, reads of 100 to 400 cycles, write
 =============  ============================================================================
 
 The three tests were run at seed 1 in Verilator (``dv/run.sh TEST BUILD``) on
-the RTL with the self-test, the SECDED code and the ECC registers.
+the RTL with the self-test, the SECDED code and the ECC registers. All three
+also pass in the team simulator (see Team simulator).
 
 =============  ==============  ==============  ==========================================================
 Test           Small           Large           Result
@@ -309,6 +311,34 @@ write back-pressure moves a single record time by up to a few tens of cycles,
 which would move a rate taken from the first and last records alone by up to
 0.06 cycles. The fit resolves the rate to about 0.001 cycles per record, so a
 rate above the target plus 0.001 (two cycles over 2,000 jobs) fails.
+
+Team simulator
+--------------
+
+``make test-4state`` runs every test of ``dv/tests.txt`` in the team
+simulator. It starts the design in two states from a random state, so it runs
+the testbench and the design's assertions under a second scheduler but shows
+no unknown value inside the design. On the RTL with the 24-bit QR words every
+test passes on both builds at seed 1, except ``accuracy``, which misses its
+targets as in Verilator. The measurement tests took the following times.
+
+=================  =======  =======
+Test               Small    Large
+=================  =======  =======
+``throughput``     36 s     74 s
+``throughput_st``  27 s     112 s
+``accuracy``       37 s     73 s
+=================  =======  =======
+
+Every test of ``dv/tests.txt`` was also run by hand with the design starting
+from X (the same command without the random start), with the same results.
+
+An assertion whose consequent reads state that the engine reset clears
+carries ``!clear_i`` in its antecedent. ``disable iff`` reads the current
+value of the clear, which has already fallen at the edge where the clear
+acts, so an attempt that starts on that edge is not disabled and fails one or
+two cycles later. Verilator evaluates the condition at the clock edge and
+does not show this.
 
 Gate-level test
 ---------------
@@ -355,14 +385,14 @@ The netlist mode leaves out what needs the design's hierarchy:
 * the codebook backdoor (``flip_bit`` and ``peek``), so ``reload`` and
   ``selftest`` fail in this mode.
 
-The netlist was synthesized from the RTL of this landing (369,577 cells,
-74,910 registers). Both runs passed at seed 1.
+The netlist of the RTL with the 24-bit QR words (422,423 cells, 77,677
+registers) passed both runs at seed 1.
 
 =======  ==============================================  =============
 Test     Result                                          Run time
 =======  ==============================================  =============
-frame    Pass, 16 records, 1 reset end checked           95 s
-reset    Pass, 61 records, 6 reset ends checked          11 min
+frame    Pass, 16 records, 1 reset end checked           56 s
+reset    Pass, 60 records, 6 reset ends checked          3 min 39 s
 =======  ==============================================  =============
 
 ``make gate`` runs ``frame``. ``reset`` was run on the netlist by hand with
@@ -460,21 +490,5 @@ Known failures
 --------------
 
 The accuracy run misses both of its targets on both builds (see Results).
-
-``progerr`` passes on both builds in Verilator on the RTL that contains the
-self-test and PROG_ERROR. The team simulator results are from the RTL before
-that merge, on which PROG_ERROR (0x030)
-answered ``pslverr``, no refused write raised the programming error source or
-the fault pair, and a DESC_CONS write to a disabled ring with an admitted job
-in flight was taken instead of refused. The design's own record-order
-assertion then failed, RING_STATUS.IDLE never returned and the ring's
-remaining records were lost.
-
-``reset`` fails on both builds in the team simulator, which starts the design
-from a random state. Every check of the testbench passes, but after the first
-engine reset (with a W burst open and reads outstanding) the design's own
-assertions fail in ``hd_secded_dec.sv`` (line 116) and ``hd_qr.sv`` (line
-264), and in the large build also in ``hd_qr_proc.sv`` (line 320). Verilator
-passes the same test.
 
 Failing tests stay in and are listed in ``known_issues.rst``.
