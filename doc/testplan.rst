@@ -325,10 +325,12 @@ targets as in Verilator. The measurement tests took the following times.
 =================  =======  =======
 Test               Small    Large
 =================  =======  =======
-``throughput``     36 s     74 s
-``throughput_st``  27 s     112 s
-``accuracy``       37 s     73 s
+``throughput``     33 s     155 s
+``throughput_st``  43 s     79 s
+``accuracy``       30 s     99 s
 =================  =======  =======
+
+The whole run took 14 minutes on a shared machine.
 
 Every test of ``dv/tests.txt`` was also run by hand with the design starting
 from X (the same command without the random start), with the same results.
@@ -385,14 +387,14 @@ The netlist mode leaves out what needs the design's hierarchy:
 * the codebook backdoor (``flip_bit`` and ``peek``), so ``reload`` and
   ``selftest`` fail in this mode.
 
-The netlist of the RTL with the 24-bit QR words (422,423 cells, 77,677
-registers) passed both runs at seed 1.
+The netlist of the RTL with the 24-bit QR words and the shared adder cell
+(419,460 cells, 77,677 registers) passed both runs at seed 1.
 
 =======  ==============================================  =============
 Test     Result                                          Run time
 =======  ==============================================  =============
-frame    Pass, 16 records, 1 reset end checked           56 s
-reset    Pass, 60 records, 6 reset ends checked          3 min 39 s
+frame    Pass, 16 records, 1 reset end checked           2 min 7 s
+reset    Pass, 60 records, 6 reset ends checked          3 min 31 s
 =======  ==============================================  =============
 
 ``make gate`` runs ``frame``. ``reset`` was run on the netlist by hand with
