@@ -189,6 +189,8 @@ progerr     Ring-position writes to an enabled ring with jobs in flight and to  
 throughput  Cycles per record in steady state and worst latency, at read        Throughput, latency,    V pass        V pass
             latency 100 to 400 with write back-pressure (2,000 jobs)            DR9
 accuracy    Peak indices and offsets over 2,000 random scenes                   Accuracy                V fail        V fail
+random      About 300 jobs mixing use cases 1 to 5 from the seed (see Random    Use cases 1 to 5, DR3,  see Random    see Random
+            test)                                                               DR5                     test          test
 ==========  ==================================================================  ======================  ============  ============
 
 Bit flips through the RAM backdoor (use case 4) and the self-test are tested
@@ -280,6 +282,74 @@ throughput_st  V pass          V pass          256.0822 and 512.5431 cycles per 
                                                self-test on, against limits of 258.56 and 517.12.
                                                One (small) and two (large) self-tests passed
 =============  ==============  ==============  ==========================================================
+
+Random test
+-----------
+
+``random`` places 300 jobs (``+JOBS``) on the four rings in 12 rounds, all
+drawn from the seed. Each round draws the read latency (a minimum of 60 to 150
+cycles and a spread of up to 500), the AR, AW and W ready rates, the B delay,
+the gap window of every descriptor and snapshot stream (1, or 2 to 4), the
+admission credit (2 to 6) and fetch delay (up to 64 cycles), and the ring
+priorities. The skip limit (3 to 16) and the ring sizes (4 to 32 entries) are
+drawn once.
+
+A job is a scene of the build's case file on a VALID bank (40%), a random
+shape inside every limit (35%) or at the limits (7%), a shape that breaks one
+rule (8%: Kb above N, the slot capacity, L x S, S, a field range or the
+snapshot alignment), or a shape on a bank that is INVALID or above the bank
+count (10%). Each descriptor and each snapshot block carries a bad CRC, data
+ID or length, or an SLVERR or DECERR on a random beat, with a chance of 8%.
+Counters run in order, jump ahead inside or beyond the gap window, repeat, go
+back, or swap with the next object of the stream. 6% of the records are
+answered with SLVERR one to three times.
+
+While the traffic runs, one to three of these events take place in each
+round:
+
+* a reload of bank 1, good or failing on CRC, data ID, length or SLVERR, with
+  a second START refused half the time. New jobs stay off bank 1, and every
+  job on bank 1 is admitted before the load starts,
+* an alive fault (stall, jump, early strobe or expiry, after strobes inside
+  the window and one exactly at its maximum) on a source whose POISON_RINGS
+  field names one or two rings. One to three jobs per poisoned ring are
+  placed and admitted before the host clears ALIVE_STATUS,
+* a refused write of RING_SIZE, DESC_CONS or REC_COUNTER of an enabled ring,
+  or of a calibration coefficient of set 0 right after a job that uses it is
+  admitted, followed by a write to set 1 that must be taken,
+* new ring priorities.
+
+One or two engine resets and one ``rst_ni`` fall in rounds drawn from the
+seed, under traffic. The host then recovers every ring by the forward scan.
+
+The model predicts the fault code of every job from the validation rules, the
+state at admission (alive poisoning and bank state) and one model per stream
+of the reference counter, the valid flag, the skip count and the jobs
+poisoned before their snapshot read, by the rules of the stream checks. After
+a reset it clears the stream models and predicts every job from the resume
+index again, taking into account read errors that the memory model has
+already answered. A record written before the reset must be written again
+and equal the first, unless the prediction has changed.
+
+A safety manager reads and clears FAULT_STATUS whenever the pair shows a
+fault, so that the pair is idle again before the next marked beat. Every
+marked beat, alive fault and refused write must see the pair at fault within
+32 cycles. The own alive strobe must come every 1,000 cycles and step the
+count by one, except across ``rst_ni``. The records of a ring must be issued
+in slot order, except the retry of a slot answered with an error.
+
+At the end of each round the test waits for every record, then checks that
+every job has exactly one record with the predicted fault code, that the
+sources read by the safety manager include every source the round must raise
+and none that it cannot raise, and checks PROG_ERROR, the IRQ_STATUS error
+and done bits, STATUS, BANK_STATUS, DESC_CONS, RING_STATUS and the reference,
+valid flag and skip count of each descriptor and snapshot stream. A counter
+fault behind another fault of the same object, and a skip count that fails
+again at its limit, may raise their source but need not. Clean scene jobs are
+checked against the model's exponent and rank, every clean run of a scene on
+the same bank content must give the same record, and a scene that ran on both
+bank contents must mirror its peaks. Other clean jobs are checked for rank,
+low-rank flag, peak order, edge flags and zero entries.
 
 Results
 -------

@@ -66,6 +66,8 @@ module hd_tb_axi_mem #(
   longint unsigned cycle = 0;
   longint unsigned mark_cycle = 0;
   int unsigned mark_count = 0;
+  longint unsigned mark_queue[$];
+  bit mark_queue_on = 0;
   int unsigned reads_outstanding = 0;
   int unsigned reads_accepted = 0;
   int unsigned writes_accepted = 0;
@@ -167,9 +169,14 @@ module hd_tb_axi_mem #(
     return choices[$urandom_range(choices.size()-1)];
   endfunction
 
-  function automatic void note_stray();
+  function automatic void note_mark();
     mark_cycle = cycle;
     mark_count++;
+    if (mark_queue_on) mark_queue.push_back(cycle);
+  endfunction
+
+  function automatic void note_stray();
+    note_mark();
     strays_sent++;
   endfunction
 
@@ -275,8 +282,7 @@ module hd_tb_axi_mem #(
           rsp_o.r_resp <= resp;
           rsp_o.r_last <= read.sent + 1 == read.beats;
           if (resp != AxiRespOkay || marked_beats.exists(addr)) begin
-            mark_cycle = cycle;
-            mark_count++;
+            note_mark();
             read_error.delete(addr);
             marked_beats.delete(addr);
           end
@@ -366,10 +372,7 @@ module hd_tb_axi_mem #(
             rsp_o.b_valid <= 1'b1;
             rsp_o.b_id <= response.id;
             rsp_o.b_resp <= response.resp;
-            if (response.resp != AxiRespOkay) begin
-              mark_cycle = cycle;
-              mark_count++;
-            end
+            if (response.resp != AxiRespOkay) note_mark();
           end
         end
       end

@@ -330,6 +330,10 @@ package hd_tb_pkg;
     logic [7:0] fault;
     hd_scene scene;
     longint unsigned snap_last_beat;
+    // shape of a job that runs without a model scene, for the record structure
+    int num_basis = 0;
+    int num_angles = 0;
+    int cw_count = 0;
   endclass
 
   class hd_ring_model;
@@ -342,6 +346,8 @@ package hd_tb_pkg;
     hd_expect expected[int];
     bytes_t accepted[int];
     int rewrites_allowed = 0;
+    // indices that run again after a recovery and may rewrite their record once
+    bit redo[int];
 
     function new(int ring);
       this.ring = ring;
@@ -423,10 +429,17 @@ package hd_tb_pkg;
 
       // duplicates
       if (ring.accepted.exists(int'(index))) begin
-        if (ring.rewrites_allowed == 0) fail($sformatf("%s: record written twice", where));
-        else if (ring.accepted[int'(index)] != data) fail($sformatf("%s: rewrite differs", where));
+        if (ring.redo.exists(int'(index))) begin
+          ring.redo.delete(int'(index));
+          if (ring.accepted[int'(index)] != data) fail($sformatf("%s: rewrite differs", where));
+        end else if (ring.rewrites_allowed == 0) begin
+          fail($sformatf("%s: record written twice", where));
+        end else if (ring.accepted[int'(index)] != data) begin
+          fail($sformatf("%s: rewrite differs", where));
+        end
         return;
       end
+      ring.redo.delete(int'(index));
       ring.accepted[int'(index)] = data;
 
       // payload
@@ -451,6 +464,50 @@ package hd_tb_pkg;
         return;
       end
       if (job.scene != null) check_estimate(job, data, where);
+      else if (job.num_basis > 0)
+        check_shape(data, job.num_basis, job.num_angles, job.cw_count, where);
+    endfunction
+
+    // rank, flags, peak order, edge flags and unused entries of a record that ran
+    function automatic void check_shape(const ref bytes_t data, input int num_basis,
+                                        input int num_angles, input int cw_count,
+                                        input string where);
+      int count = data[25];
+      int rank = data[24];
+      logic [7:0] status = data[23];
+      logic [7:0] edge_mask = data[27];
+      int seen_index[4];
+      logic [31:0] seen_score[4];
+      int seen_offset[4];
+
+      if (rank > num_basis) fail($sformatf("%s: rank %0d above Kb %0d", where, rank, num_basis));
+      if (status[0] !== (rank < num_basis))
+        fail($sformatf("%s: low-rank flag against rank", where));
+      if (rank == 0 && count != 0) fail($sformatf("%s: peaks at rank 0", where));
+      if (count > num_angles) fail($sformatf("%s: %0d peaks", where, count));
+      for (int p = 0; p < 4; p++) begin
+        seen_index[p]  = int'(get_le(data, 32 + 8 * p, 2));
+        seen_offset[p] = int'($signed(16'(get_le(data, 34 + 8 * p, 2))));
+        seen_score[p]  = get_le(data, 36 + 8 * p, 4);
+        if (p >= count) begin
+          if (seen_index[p] != 0 || seen_offset[p] != 0 || seen_score[p] != 0 || edge_mask[p]) begin
+            fail($sformatf("%s: peak entry %0d beyond the count is not zero", where, p));
+          end
+          continue;
+        end
+        if (seen_index[p] >= cw_count) fail($sformatf("%s: peak index %0d", where, seen_index[p]));
+        if (edge_mask[p] !== (seen_index[p] == 0 || seen_index[p] == cw_count - 1)) begin
+          fail($sformatf("%s: edge flag of peak %0d", where, p));
+        end
+        if (edge_mask[p] && seen_offset[p] != 0) fail($sformatf("%s: offset at the edge", where));
+        if (seen_offset[p] > 16384 || seen_offset[p] < -16384)
+          fail($sformatf("%s: offset beyond 0.5", where));
+        if (p > 0 && (seen_score[p] > seen_score[p-1] ||
+                      (seen_score[p] == seen_score[p-1] && seen_index[p] < seen_index[p-1]))) begin
+          fail($sformatf("%s: peaks out of order", where));
+        end
+      end
+      if (edge_mask[7:4] != 0) fail($sformatf("%s: edge mask bits 7:4", where));
     endfunction
 
     function automatic void check_estimate(hd_expect job, const ref bytes_t data,
@@ -572,6 +629,141 @@ package hd_tb_pkg;
              ));
       end
     endfunction
+  endclass
+
+  // counter, window and skip count of one inbound stream as the specification defines them
+  class hd_stream_model;
+    int window = 1;
+    int skip_limit = 16;
+    bit valid = 0;
+    logic [15:0] reference = '0;
+    int skip = 0;
+    int pending = 0;
+    bit resync = 0;
+    bit resync_maybe = 0;
+
+    function automatic void clear();
+      valid = 0;
+      skip = 0;
+      pending = 0;
+    endfunction
+
+    function automatic void add_skip(int count);
+      int earlier = skip;
+      if (count <= 0) return;
+      skip = (skip + count > skip_limit) ? skip_limit : skip + count;
+      // a count already at the limit that fails again may or may not raise the source again
+      if (skip == skip_limit && earlier < skip_limit) resync = 1;
+      else if (skip == skip_limit) resync_maybe = 1;
+    endfunction
+
+    // returns the low nibble of the fault code, and whether the counter check failed as well
+    function automatic int check(logic [15:0] counter, corrupt_e kind, output bit counter_fails);
+      logic [15:0] distance;
+      bit counter_ok;
+      add_skip(pending);
+      pending = 0;
+      distance = counter - reference;
+      counter_ok = !valid || (distance >= 16'd1 && int'(distance) <= window + skip);
+      counter_fails = !counter_ok;
+      case (kind)
+        CorruptReadError: begin
+          counter_fails = 0;
+          add_skip(1);
+          return 5;
+        end
+        CorruptCrc: begin
+          add_skip(1);
+          return 1;
+        end
+        CorruptId: begin
+          add_skip(1);
+          return 3;
+        end
+        CorruptLength: begin
+          add_skip(1);
+          return 4;
+        end
+        default: ;
+      endcase
+      if (counter_ok) begin
+        reference = counter;
+        valid = 1;
+        skip = 0;
+        return 0;
+      end
+      counter_fails = 0;
+      if (int'(distance) > window + skip && distance < 16'h8000) begin
+        reference = counter;
+        skip = 0;
+      end else begin
+        add_skip(1);
+      end
+      return 2;
+    endfunction
+  endclass
+
+  // counters the host gives the objects of one stream: in order, ahead, replayed, older or swapped
+  class hd_counter_source;
+    logic [15:0] next;
+    int held = -1;
+
+    function new(logic [15:0] first);
+      next = first;
+    endfunction
+
+    function automatic logic [15:0] pick(int window, bit plain);
+      logic [15:0] counter;
+      int roll = plain ? 0 : $urandom_range(99);
+      if (held >= 0) begin
+        counter = 16'(held);
+        held = -1;
+        return counter;
+      end
+      if (roll < 84) begin
+        counter = next;
+        next++;
+      end else if (roll < 88) begin
+        counter = next + 16'($urandom_range(window - 1));
+        next = counter + 16'd1;
+      end else if (roll < 91) begin
+        counter = next + 16'(window + $urandom_range(3));
+        next = counter + 16'd1;
+      end else if (roll < 94) begin
+        counter = next - 16'd1;
+      end else if (roll < 96) begin
+        counter = next - 16'd1 - 16'($urandom_range(4, 1));
+      end else begin
+        counter = next + 16'd1;
+        held = int'(next);
+        next += 16'd2;
+      end
+      return counter;
+    endfunction
+  endclass
+
+  // one job of the random test, kept so that it can be predicted again after a reset
+  class hd_random_job;
+    int ring;
+    logic [15:0] index;
+    hd_desc_t desc;
+    hd_scene scene;
+    int content;
+    int misalign;
+    logic [7:0] config_fault;
+    bit alive;
+    corrupt_e desc_kind;
+    corrupt_e snap_kind;
+    logic [15:0] desc_counter;
+    logic [15:0] snap_counter;
+    longint unsigned desc_addr;
+    longint unsigned snap_addr;
+    int desc_beats;
+    int snap_beats;
+    longint unsigned desc_error_addr;
+    longint unsigned snap_error_addr;
+    int write_errors;
+    logic [7:0] fault;
   endclass
 
   // codebook banks as the host loaded them: content -1 is not selectable

@@ -1499,7 +1499,8 @@ string test_names[$] = '{
     "selftest",
     "throughput_st",
     "stray",
-    "progerr"
+    "progerr",
+    "random"
 };
 
 `define HD_TB_TEST(name) \

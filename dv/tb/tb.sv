@@ -727,6 +727,7 @@ module tb;
 
   `include "hd_tb_tests.svh"
   `include "hd_tb_tests_st.svh"
+  `include "hd_tb_tests_random.svh"
 
   initial begin
     automatic string test_name = "smoke";

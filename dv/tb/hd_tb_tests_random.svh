@@ -1,0 +1,1071 @@
+// random mix of the use cases, predicted job by job
+localparam int unsigned DescBeats = 64 / BusBytes;
+localparam logic [31:0] SourceMask = 32'((1 << NumFaultSrc) - 1);
+
+hd_random_job random_jobs[4][int];
+hd_stream_model desc_stream[4];
+hd_stream_model snap_stream[4];
+hd_counter_source desc_source[4];
+hd_counter_source snap_source[4];
+int stream_window[8];
+int random_skip_limit = 16;
+int ring_priority[4];
+
+// bank content loaded, -1 when not selectable, and whether jobs may name the bank now
+int bank_state[4];
+bit bank_stable[4];
+logic [15:0] bank_last_index[4][4];
+bit bank_named[4][4];
+
+// sources that must be set, sources that may be set, sources seen by the safety manager
+logic [31:0] sources_definite = '0;
+logic [31:0] sources_possible = '0;
+logic [31:0] sources_seen = '0;
+logic [6:0] prog_expected = '0;
+bit done_expected[4];
+
+// jobs waiting for the placement worker
+hd_random_job random_queue[$];
+bit random_busy = 0;
+bit traffic_hold = 0;
+logic [3:0] poisoned_rings = '0;
+
+// safety manager: acknowledge every fault it sees and keep what it read
+bit ack_run = 0;
+bit ack_busy = 0;
+bit pair_watch = 0;
+
+initial begin
+  logic [31:0] data;
+  forever begin
+    @(posedge clk);
+    if (!ack_run || !rst_n || fault_pair != FaultPairFault) continue;
+    ack_busy = 1;
+    reg_read(RegFaultStatus, data);
+    sources_seen |= data & SourceMask;
+    if ((data & SourceMask) != 0) reg_write(RegFaultStatus, data & SourceMask);
+    ack_busy = 0;
+  end
+end
+
+// every marked beat must see the pair at fault within 32 cycles
+always @(posedge clk) begin
+  mem.mark_queue_on <= pair_watch;
+  if (!pair_watch || !rst_n) begin
+    mem.mark_queue.delete();
+  end else if (fault_pair == FaultPairFault) begin
+    mem.mark_queue.delete();
+  end else begin
+    while (mem.mark_queue.size() > 0 && mem.cycle - mem.mark_queue[0] > 32) begin
+      fail($sformatf(
+           "fault pair still idle 32 cycles after the marked beat of cycle %0d", mem.mark_queue[0]
+           ));
+      void'(mem.mark_queue.pop_front());
+    end
+  end
+end
+
+// the own counter steps by one every OWN_ALIVE cycles whatever happens to the engine
+longint unsigned own_last_strobe = 0;
+logic [7:0] own_last_count = '0;
+bit own_armed = 0;
+int unsigned own_steps = 0;
+bit own_watch = 0;
+
+always @(posedge clk) begin
+  if (!rst_n || !own_watch) begin
+    own_armed <= 1'b0;
+  end else if (own_alive_strobe) begin
+    if (own_armed && cycle - own_last_strobe != 1000) begin
+      fail($sformatf("own alive strobe after %0d cycles at period 1000", cycle - own_last_strobe));
+    end
+    if (own_armed && own_alive_count != own_last_count + 8'd1) begin
+      fail($sformatf("own alive count %0d after %0d", own_alive_count, own_last_count));
+    end
+    own_armed <= 1'b1;
+    own_last_strobe <= cycle;
+    own_last_count <= own_alive_count;
+    own_steps <= own_steps + 1;
+  end else if (own_armed && cycle - own_last_strobe > 1000) begin
+    fail("own alive counter stopped");
+    own_armed <= 1'b0;
+  end
+end
+
+// records of a ring leave in ring order, and only a slot answered with an error is written again
+int first_write_slot[4] = '{-1, -1, -1, -1};
+int writes_due[4][int];
+bit first_due[4][int];
+bit random_order_check = 0;
+bit random_trace = 0;
+logic [15:0] traced_cons[4];
+
+// +TRACE prints the record writes, their responses and the host's consumer index
+always @(posedge clk) begin
+  if (random_trace && rst_n) begin
+    if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+      $display("trace %0d: AW %010x id %0d", cycle, axi_req.aw.addr, axi_req.aw.id);
+    end
+    if (axi_rsp.b_valid && axi_req.b_ready) begin
+      $display("trace %0d: B id %0d resp %0d", cycle, axi_rsp.b_id, axi_rsp.b_resp);
+    end
+    for (int r = 0; r < 4; r++) begin
+      if (traced_cons[r] != host_cons[r])
+        $display("trace %0d: ring %0d host consumer %0d", cycle, r, host_cons[r]);
+      traced_cons[r] <= host_cons[r];
+    end
+  end
+end
+
+always @(posedge clk) begin
+  if (!rst_n || !random_order_check) begin
+    for (int r = 0; r < 4; r++) first_write_slot[r] = -1;
+  end else if (axi_req.aw_valid && axi_rsp.aw_ready && model != null) begin
+    for (int r = 0; r < 4; r++) begin
+      int slot;
+      int size;
+      if (!model.rings[r].owns(64'(axi_req.aw.addr))) continue;
+      size = 1 << model.rings[r].size_log2;
+      slot = int'((64'(axi_req.aw.addr) - model.rings[r].cpl_base) / 64);
+      if (first_due[r].exists(slot) && first_due[r][slot]) begin
+        if (first_write_slot[r] >= 0 && slot != (first_write_slot[r] + 1) % size) begin
+          fail($sformatf("ring %0d: record to slot %0d after slot %0d", r, slot, first_write_slot[r]
+               ));
+        end
+        first_write_slot[r] = slot;
+        first_due[r][slot]  = 0;
+        writes_due[r][slot]--;
+      end else if (writes_due[r].exists(slot) && writes_due[r][slot] > 0) begin
+        writes_due[r][slot]--;
+      end else begin
+        fail($sformatf("ring %0d: record write to slot %0d, which has none due", r, slot));
+      end
+    end
+  end
+end
+
+// fault code of a descriptor by the validation rules, in their order
+function automatic logic [7:0] validate(hd_desc_t desc, int misalign);
+  int n = desc.num_ch;
+  int kb = desc.num_basis;
+  int k = desc.num_angles;
+  int s = desc.num_sub;
+  int l = desc.num_snap;
+  int v = desc.num_virt;
+  int cw = desc.cw_count;
+  if (n < 1 || n > Cfg.NumCh || kb < 1 || kb > Cfg.NumBasis || k < 1 || k > Cfg.NumAngles ||
+      l < 1 || l > Cfg.MaxSnap || v < 1 || v > Cfg.MaxVirt || s < 1 || cw < 1 ||
+      cw > Cfg.BankCodewords || desc.bank >= Cfg.NumBanks) begin
+    return FaultCfgRange;
+  end
+  if (kb > n) return FaultCfgBasis;
+  if (v * l > Cfg.SlotSamples) return FaultCfgSlot;
+  if (l * s > 256) return FaultCfgSmooth;
+  if (s > v - n + 1) return FaultCfgSubarray;
+  if (misalign % BusBytes != 0) return FaultCfgAlign;
+  return FaultNone;
+endfunction
+
+function automatic int pick_max(int low, int high, int percent);
+  if (high < low) return low;
+  if ($urandom_range(99) < percent) return high;
+  return $urandom_range(high, low);
+endfunction
+
+function automatic int min2(int a, int b);
+  return a < b ? a : b;
+endfunction
+
+// a shape inside every limit, at the limits where asked
+function automatic hd_desc_t random_shape(bit at_limits);
+  hd_desc_t desc = '0;
+  int percent = at_limits ? 60 : 10;
+  int n = pick_max(1, Cfg.NumCh, percent);
+  int v = pick_max(n, Cfg.MaxVirt, percent);
+  int s = pick_max(1, min2(v - n + 1, 256), percent);
+  int l = pick_max(1, min2(Cfg.MaxSnap, min2(Cfg.SlotSamples / v, 256 / s)), percent);
+  desc.num_ch = 8'(n);
+  desc.num_virt = 8'(v);
+  desc.num_sub = 8'(s);
+  desc.num_snap = 8'(l);
+  desc.num_basis = 8'(pick_max(1, min2(n, Cfg.NumBasis), percent));
+  desc.num_angles = 8'(pick_max(1, Cfg.NumAngles, percent));
+  desc.cw_count = 16'(pick_max(1, Cfg.BankCodewords, at_limits ? 60 : 50));
+  desc.flags = 8'($urandom_range(1) << DescFlagFbEn);
+  desc.thr_frac = 16'($urandom_range(16'hC000, 16'h0800));
+  return desc;
+endfunction
+
+// one rule broken, the validation function names the code
+function automatic hd_desc_t broken_shape(output int misalign);
+  hd_desc_t desc = random_shape($urandom_range(1));
+  misalign = 0;
+  case ($urandom_range(
+      5
+  ))
+    0: begin
+      desc.num_ch = 8'($urandom_range(Cfg.NumBasis - 1, 1));
+      desc.num_basis = desc.num_ch + 8'd1;
+    end
+    1: begin
+      desc.num_virt = 8'(Cfg.MaxVirt);
+      desc.num_snap = 8'(Cfg.SlotSamples / Cfg.MaxVirt + $urandom_range(4, 1));
+      desc.num_sub  = 8'd1;
+    end
+    2: begin
+      desc.num_ch = 8'd1;
+      desc.num_basis = 8'd1;
+      desc.num_snap = 8'($urandom_range(16, 2));
+      desc.num_virt = 8'(min2(Cfg.MaxVirt, Cfg.SlotSamples / desc.num_snap));
+      desc.num_sub = 8'(256 / desc.num_snap + 1);
+    end
+    3: desc.num_sub = 8'(min2(255, desc.num_virt - desc.num_ch + 2));
+    4: begin
+      case ($urandom_range(
+          12
+      ))
+        0: desc.num_ch = 8'd0;
+        1: desc.num_ch = 8'(Cfg.NumCh + 1);
+        2: desc.num_basis = 8'd0;
+        3: desc.num_basis = 8'(Cfg.NumBasis + 1);
+        4: desc.num_angles = 8'd0;
+        5: desc.num_angles = 8'(Cfg.NumAngles + 1);
+        6: desc.num_snap = 8'd0;
+        7: desc.num_snap = 8'(Cfg.MaxSnap + 1);
+        8: desc.num_virt = 8'd0;
+        9: desc.num_virt = 8'(Cfg.MaxVirt + 1);
+        10: desc.num_sub = 8'd0;
+        11: desc.cw_count = $urandom_range(1) ? 16'd0 : 16'(Cfg.BankCodewords + 1);
+        default: desc.bank = 8'($urandom_range(255, Cfg.NumBanks));
+      endcase
+    end
+    default: misalign = 4 * $urandom_range(BusBytes / 4 - 1, 1);
+  endcase
+  return desc;
+endfunction
+
+function automatic int valid_bank();
+  int choices[$];
+  for (int b = 0; b < Cfg.NumBanks; b++)
+  if (bank_stable[b] && bank_state[b] >= 0) choices.push_back(b);
+  return choices[$urandom_range(choices.size()-1)];
+endfunction
+
+// a bank that stays INVALID, or one past the bank count when there is none
+function automatic int invalid_bank();
+  int choices[$];
+  for (int b = 0; b < Cfg.NumBanks; b++)
+  if (bank_stable[b] && bank_state[b] < 0) choices.push_back(b);
+  if (choices.size() == 0) return Cfg.NumBanks;
+  return choices[$urandom_range(choices.size()-1)];
+endfunction
+
+function automatic corrupt_e random_corruption(int percent);
+  corrupt_e kinds[4] = '{CorruptCrc, CorruptId, CorruptLength, CorruptReadError};
+  if ($urandom_range(99) >= percent) return CorruptNone;
+  return kinds[$urandom_range(3)];
+endfunction
+
+function automatic hd_scene random_samples(int count);
+  hd_scene scene = new();
+  int amplitude = 1 << $urandom_range(15, 4);
+  for (int i = 0; i < count; i++) begin
+    logic [15:0] re = 16'($urandom_range(2 * amplitude - 1) - amplitude);
+    logic [15:0] im = 16'($urandom_range(2 * amplitude - 1) - amplitude);
+    scene.samples.push_back({im, re});
+  end
+  return scene;
+endfunction
+
+// a job of the given ring: a model scene, a shape inside or at the limits, or a broken one
+function automatic hd_random_job make_random_job(int ring, bit plain, bit alive);
+  hd_random_job job = new();
+  int roll = plain ? 0 : $urandom_range(99);
+  job.ring = ring;
+  job.alive = alive;
+  job.content = 0;
+  job.misalign = 0;
+  if (roll < 40) begin
+    hd_scene scene = cases.scenes[$urandom_range(cases.scenes.size()-1)];
+    int bank = plain ? 0 : valid_bank();
+    job.desc = scene_desc(scene);
+    job.desc.bank = 8'(bank);
+    job.scene = scene;
+    job.content = bank_state[bank];
+  end else if (roll < 90) begin
+    if (roll < 75) job.desc = random_shape(0);
+    else if (roll < 82) job.desc = random_shape(1);
+    else job.desc = broken_shape(job.misalign);
+    if (job.desc.bank < Cfg.NumBanks) job.desc.bank = 8'(valid_bank());
+  end else begin
+    job.desc = random_shape(0);
+    job.desc.bank = 8'(invalid_bank());
+  end
+  job.config_fault = validate(job.desc, job.misalign);
+  job.desc_kind = plain ? CorruptNone : random_corruption(8);
+  job.snap_kind = plain ? CorruptNone : random_corruption(8);
+  job.desc_counter = desc_source[ring].pick(stream_window[StreamDesc0+ring], plain);
+  job.snap_counter = snap_source[ring].pick(stream_window[StreamSnap0+ring], plain);
+  job.write_errors = (!plain && $urandom_range(99) < 6) ? $urandom_range(3, 1) : 0;
+  return job;
+endfunction
+
+// the read error of an object is answered once, so a read after it finds the object clean
+function automatic corrupt_e live_kind(corrupt_e kind, longint unsigned error_addr);
+  if (kind == CorruptReadError && !mem.read_error.exists(error_addr)) return CorruptNone;
+  return kind;
+endfunction
+
+function automatic int fault_source(int code);
+  case (code)
+    1: return FsE2eCrc;
+    2: return FsE2eCounter;
+    3: return FsE2eId;
+    4: return FsE2eLength;
+    default: return FsAxiRead;
+  endcase
+endfunction
+
+function automatic void note_source(int source, bit definite);
+  sources_possible |= 32'(1 << source);
+  if (definite) sources_definite |= 32'(1 << source);
+endfunction
+
+function automatic void note_stream(hd_stream_model stream, int code, bit counter_fails);
+  if (code != 0) note_source(fault_source(code), 1);
+  if (counter_fails) note_source(FsE2eCounter, 0);
+  if (stream.resync) note_source(FsE2eResync, 1);
+  if (stream.resync_maybe) note_source(FsE2eResync, 0);
+  stream.resync = 0;
+  stream.resync_maybe = 0;
+endfunction
+
+// marked beats: the header beat for ID, length and counter faults, the last beat for CRC
+function automatic void mark_object(longint unsigned addr, int beats, int code);
+  for (int b = 0; b < beats; b++) mem.marked_beats.delete(addr + longint'(b * BusBytes));
+  if (code == 1) mem.mark_beat(addr + longint'((beats - 1) * BusBytes));
+  else if (code >= 2 && code <= 4) mem.mark_beat(addr);
+endfunction
+
+// the job's fault from its objects, the stream state and the state at admission
+function automatic void predict_job(hd_random_job job);
+  hd_expect expect_job = model.rings[job.ring].expected[int'(job.index)];
+  bit counter_fails;
+  int code;
+  logic [7:0] fault = FaultNone;
+  bit bank_invalid = job.desc.bank < Cfg.NumBanks && bank_state[job.desc.bank] < 0;
+
+  code = desc_stream[job.ring].check(job.desc_counter,
+                                     live_kind(job.desc_kind, job.desc_error_addr), counter_fails);
+  note_stream(desc_stream[job.ring], code, counter_fails);
+  mark_object(job.desc_addr, job.desc_beats, code);
+  if (code != 0) fault = {4'h1, 4'(code)};
+  else if (job.alive) fault = FaultAlive;
+  else if (job.config_fault != FaultNone) fault = job.config_fault;
+  else if (bank_invalid) fault = FaultBankInvalid;
+  if (fault[7:4] == 4'h3) note_source(FsCfgReject, 1);
+
+  if (fault != FaultNone) begin
+    snap_stream[job.ring].pending++;
+    mark_object(job.snap_addr, job.snap_beats, 0);
+  end else begin
+    code = snap_stream[job.ring].check(
+        job.snap_counter, live_kind(job.snap_kind, job.snap_error_addr), counter_fails);
+    note_stream(snap_stream[job.ring], code, counter_fails);
+    mark_object(job.snap_addr, job.snap_beats, code);
+    if (code != 0) fault = {4'h2, 4'(code)};
+  end
+
+  job.fault = fault;
+  expect_job.fault = fault;
+  expect_job.scene = null;
+  expect_job.num_basis = 0;
+  if (fault == FaultNone) begin
+    if (job.scene != null)
+      expect_job.scene = (job.content == 1) ? mirror_scene(job.scene) : job.scene;
+    expect_job.num_basis  = job.desc.num_basis;
+    expect_job.num_angles = job.desc.num_angles;
+    expect_job.cw_count   = job.desc.cw_count;
+  end
+  if (mem.write_errors.exists(
+          cpl_base(job.ring) + 64 * longint'(job.index % (1 << ring_size_log2[job.ring]))
+      ) && mem.write_errors[cpl_base(
+          job.ring
+      )+64*longint'(job.index%(1<<ring_size_log2[job.ring]))] > 0) begin
+    note_source(FsAxiWrite, 1);
+  end
+endfunction
+
+// write the job's objects, predict it and publish it
+task automatic random_place(hd_random_job job);
+  int ring = job.ring;
+  logic [15:0] index = desc_prod[ring];
+  longint unsigned slot_addr = desc_base(ring) + 64 * longint'(index % (1 << ring_size_log2[ring]));
+  longint unsigned record_addr = cpl_base(
+      ring
+  ) + 64 * longint'(index % (1 << ring_size_log2[ring]));
+  longint unsigned block_addr = snap_addr(ring, index);
+  hd_scene samples = job.scene;
+  hd_expect expect_job = new();
+  bytes_t payload, object;
+  int mark_offset;
+
+  while (16'(index - host_cons[ring]) >= 16'(1 << ring_size_log2[ring])) @(posedge clk);
+
+  job.index = index;
+  job.desc.tag = {8'(ring), 8'hA5, index};
+  job.desc.snap_addr_lo = 32'(block_addr) + 32'(job.misalign);
+  job.desc.snap_addr_hi = 32'(block_addr >> 32);
+  job.desc_addr = slot_addr;
+  job.snap_addr = block_addr;
+  job.desc_beats = DescBeats;
+
+  // snapshot block
+  if (samples == null) begin
+    samples = random_samples(min2(int'(job.desc.num_virt) * int'(job.desc.num_snap), 1024));
+  end
+  payload = scene_payload(samples, job.desc.num_virt, job.desc.num_snap);
+  object = build_object(
+      stream_id(
+          StreamSnap0 + ring
+      ),
+      job.snap_counter,
+      payload,
+      job.snap_kind == CorruptReadError ? CorruptNone : job.snap_kind,
+      mark_offset
+  );
+  job.snap_beats = (object.size() + BusBytes - 1) / BusBytes;
+  for (int b = 0; b < job.snap_beats; b++)
+    mem.read_error.delete(block_addr + longint'(b * BusBytes));
+  mem.write_bytes(block_addr, object);
+  job.snap_error_addr = block_addr + longint'($urandom_range(job.snap_beats - 1) * BusBytes);
+  if (job.snap_kind == CorruptReadError) begin
+    mem.set_read_error(job.snap_error_addr, $urandom_range(1) ? AxiRespSlvErr : AxiRespDecErr);
+  end
+
+  // descriptor
+  payload.delete();
+  for (int b = 0; b < 48; b++) payload.push_back(job.desc[8*b+:8]);
+  object = build_object(
+      stream_id(
+          StreamDesc0 + ring
+      ),
+      job.desc_counter,
+      payload,
+      job.desc_kind == CorruptReadError ? CorruptNone : job.desc_kind,
+      mark_offset
+  );
+  for (int b = 0; b < DescBeats; b++) mem.read_error.delete(slot_addr + longint'(b * BusBytes));
+  mem.write_bytes(slot_addr, object);
+  job.desc_error_addr = slot_addr + longint'($urandom_range(DescBeats - 1) * BusBytes);
+  if (job.desc_kind == CorruptReadError) begin
+    mem.set_read_error(job.desc_error_addr, $urandom_range(1) ? AxiRespSlvErr : AxiRespDecErr);
+  end
+
+  // record slot
+  mem.write_errors.delete(record_addr);
+  if (job.write_errors > 0) mem.write_errors[record_addr] = job.write_errors;
+  writes_due[ring][int'(index%(1<<ring_size_log2[ring]))] = 1 + job.write_errors;
+  first_due[ring][int'(index%(1<<ring_size_log2[ring]))]  = 1;
+  if (random_trace) begin
+    $display("trace %0d: ring %0d index %0d record %010x errors %0d", cycle, ring, index,
+             record_addr, job.write_errors);
+  end
+
+  expect_job.ring  = ring;
+  expect_job.index = index;
+  expect_job.tag   = job.desc.tag;
+  model.expect_job(expect_job);
+  random_jobs[ring][int'(index)] = job;
+  predict_job(job);
+  if (job.fault == FaultNone && job.scene != null) begin
+    bank_job_t entry;
+    entry.ring = ring;
+    entry.index = int'(index);
+    entry.scene_id = job.scene.id;
+    entry.content = job.content;
+    bank_jobs.push_back(entry);
+  end
+  if (job.desc.bank < 4 && job.config_fault == FaultNone) begin
+    bank_named[ring][job.desc.bank] = 1;
+    bank_last_index[ring][job.desc.bank] = index;
+  end
+  done_expected[ring] = 1;
+  desc_prod[ring]++;
+  submitted++;
+  reg_write(ring_reg(ring, OffDescProd), 32'(desc_prod[ring]));
+endtask
+
+// one worker places every job, which keeps the generated model small
+initial begin
+  forever begin
+    wait (random_queue.size() > 0);
+    random_busy = 1;
+    random_place(random_queue.pop_front());
+    random_busy = 0;
+  end
+end
+
+task automatic place_random(hd_random_job job);
+  random_queue.push_back(job);
+  wait (random_queue.size() == 0 && !random_busy);
+endtask
+
+task automatic wait_placement_idle();
+  wait (random_queue.size() == 0 && !random_busy);
+endtask
+
+function automatic int free_ring();
+  int choices[$];
+  for (int r = 0; r < 4; r++) if (!poisoned_rings[r]) choices.push_back(r);
+  return choices[$urandom_range(choices.size()-1)];
+endfunction
+
+// host traffic of one round
+int traffic_jobs_left = 0;
+int traffic_gap = 200;
+
+task automatic random_traffic();
+  while (traffic_jobs_left > 0) begin
+    wait (!traffic_hold);
+    place_random(make_random_job(free_ring(), 0, 0));
+    traffic_jobs_left--;
+    repeat ($urandom_range(traffic_gap)) @(posedge clk);
+  end
+endtask
+
+// stream and ring setup
+task automatic program_streams();
+  setup_streams();
+  for (int s = 0; s < 8; s++)
+    reg_write(stream_reg(s, OffStreamCtrl), 32'h100 | 32'(stream_window[s]));
+  reg_write(RegSkipLimit, 32'(random_skip_limit));
+endtask
+
+task automatic set_ring_priority(int ring, int priority_level);
+  ring_priority[ring] = priority_level;
+  reg_write(ring_reg(ring, OffRingCtrl), 32'(priority_level << 4) | 32'h1);
+endtask
+
+// scan of the completion ring from the host's consumer index, then the jobs from there run again
+task automatic random_recover_ring(int ring);
+  hd_ring_model state = model.rings[ring];
+  logic [15:0] index = host_cons[ring];
+  logic [15:0] counter = 16'(state.first_counter + (index - state.first_index));
+  int redone = 0;
+  forever begin
+    longint unsigned addr = cpl_base(ring) + 64 * longint'(index % (1 << ring_size_log2[ring]));
+    bytes_t record = mem.read_bytes(addr, 64);
+    bytes_t zeroed = record;
+    logic [31:0] crc = get_le(record, 12, 4);
+    put_le(zeroed, 12, 32'h0, 4);
+    if (index == desc_prod[ring]) break;
+    if (crc32(zeroed) != crc || 16'(get_le(record, 4, 2)) != counter) break;
+    if (get_le(record, 0, 4) != record_id(ring) || 16'(get_le(record, 20, 2)) != index) break;
+    index++;
+    counter++;
+  end
+
+  desc_stream[ring].clear();
+  snap_stream[ring].clear();
+  for (logic [15:0] i = index; i != desc_prod[ring]; i++) begin
+    hd_random_job job = random_jobs[ring][int'(i)];
+    logic [7:0] earlier = job.fault;
+    job.alive = 0;
+    // a job that runs again reads the bank as it is loaded now
+    if (job.desc.bank < Cfg.NumBanks && bank_state[job.desc.bank] >= 0 &&
+        job.content != bank_state[job.desc.bank]) begin
+      job.content = bank_state[job.desc.bank];
+      foreach (bank_jobs[j]) begin
+        if (bank_jobs[j].ring == ring && bank_jobs[j].index == int'(i))
+          bank_jobs[j].content = job.content;
+      end
+    end
+    predict_job(job);
+    done_expected[ring] = 1;
+    begin
+      int slot = int'(i % (1 << ring_size_log2[ring]));
+      longint unsigned addr = cpl_base(ring) + 64 * longint'(slot);
+      writes_due[ring][slot] = 1 + (mem.write_errors.exists(addr) ? mem.write_errors[addr] : 0);
+      first_due[ring][slot]  = 1;
+    end
+    if (state.accepted.exists(int'(i))) begin
+      // a record already written is written again, and must be the same unless the verdict moved
+      if (state.accepted[int'(i)][22] == job.fault) state.redo[int'(i)] = 1;
+      else state.accepted.delete(int'(i));
+      redone++;
+    end
+    if (job.fault != earlier) begin
+      $display("ring %0d index %0d: fault %02x before the reset, %02x after", ring, i, earlier,
+               job.fault);
+    end
+  end
+  $display("ring %0d resumes at index %0d, counter %0d, %0d jobs again, %0d records rewritten",
+           ring, index, counter, 16'(desc_prod[ring] - index), redone);
+
+  reg_write(ring_reg(ring, OffRingCtrl), 32'h0);
+  reg_write(ring_reg(ring, OffDescCons), 32'(index));
+  reg_write(ring_reg(ring, OffRecCounter), 32'(counter));
+  reg_write(ring_reg(ring, OffCplHostCons), 32'(index));
+  host_cons[ring] = index;
+  reg_write(stream_reg(StreamDesc0 + ring, OffStreamCtrl),
+            32'h8000_0100 | 32'(stream_window[StreamDesc0+ring]));
+  reg_write(stream_reg(StreamSnap0 + ring, OffStreamCtrl),
+            32'h8000_0100 | 32'(stream_window[StreamSnap0+ring]));
+  reg_write(ring_reg(ring, OffDescProd), 32'(desc_prod[ring]));
+endtask
+
+task automatic random_recover(bit full_reset);
+  if (full_reset) begin
+    reg_check(RegId, IdValue, '1, "ID in the first cycle after rst_ni");
+    reg_check(RegFaultStatus, 32'h0, SourceMask, "FAULT_STATUS after rst_ni");
+    program_streams();
+    bank_state[0] = -1;
+    load_codebook(0);
+    bank_state[0] = 0;
+    if (bank_state[1] >= 0) load_codebook(1, 1'b1, CorruptNone, bank_state[1] == 1);
+    for (int r = 0; r < 4; r++) program_ring(r);
+  end
+  // sources from here on come from the jobs that run again and from later ones
+  sources_possible |= sources_definite;
+  sources_definite = '0;
+  for (int r = 0; r < 4; r++) random_recover_ring(r);
+  pair_watch = 1;
+  random_order_check = 1;
+  for (int r = 0; r < 4; r++) set_ring_priority(r, ring_priority[r]);
+  reg_write(RegCtrl, 32'h1);
+  consumer_run = 1;
+endtask
+
+// events under traffic
+task automatic hold_traffic();
+  traffic_hold = 1;
+  wait_placement_idle();
+endtask
+
+// half the resets come after record k met SLVERR and record k + 1 landed, before the retry of k
+task automatic hold_record_retry();
+  int ring = free_ring();
+  hd_random_job first = make_random_job(ring, 0, 0);
+  hd_random_job second = make_random_job(ring, 0, 0);
+  longint unsigned start = cycle;
+  int b_delay = mem.b_delay_max;
+  if ($urandom_range(1)) return;
+  first.write_errors = 3;
+  second.write_errors = 0;
+  mem.b_delay_max = 300;
+  place_random(first);
+  place_random(second);
+  while (cycle - start < 100_000) begin
+    if (model.rings[ring].accepted.exists(int'(second.index))) break;
+    @(posedge clk);
+  end
+  mem.b_delay_max = b_delay;
+  if (model.rings[ring].accepted.exists(int'(first.index))) begin
+    $display("random: record %0d of ring %0d landed before the reset", first.index, ring);
+  end else begin
+    $display("random: record %0d of ring %0d held by its retries at the reset", first.index, ring);
+  end
+endtask
+
+task automatic engine_reset_event();
+  hold_traffic();
+  hold_record_retry();
+  consumer_run = 0;
+  pair_watch = 0;
+  random_order_check = 0;
+  $display("random: engine reset at %0t with %0d reads outstanding", $time, mem.reads_outstanding);
+  reg_write(RegCtrl, 32'h3);
+  access_after_service();
+  reg_check(RegStatus, 32'h1, 32'h7, "STATUS after the engine reset");
+  reg_check(RegProgError, 32'(prog_expected), 32'h7F, "PROG_ERROR kept by the engine reset");
+  random_recover(0);
+  traffic_hold = 0;
+endtask
+
+task automatic rst_event();
+  hold_traffic();
+  hold_record_retry();
+  consumer_run = 0;
+  pair_watch = 0;
+  random_order_check = 0;
+  $display("random: rst_ni at %0t with %0d reads outstanding", $time, mem.reads_outstanding);
+  reset_block(3);
+  prog_expected = '0;
+  for (int r = 0; r < 4; r++) done_expected[r] = 0;
+  random_recover(1);
+  traffic_hold = 0;
+endtask
+
+// bank 1 reloaded while the traffic stays on the other banks
+task automatic reload_event();
+  corrupt_e kinds[5] = '{CorruptNone, CorruptCrc, CorruptId, CorruptLength, CorruptReadError};
+  corrupt_e kind = ($urandom_range(2) == 0) ? kinds[$urandom_range(4, 1)] : CorruptNone;
+  bit mirrored = $urandom_range(1);
+  bank_stable[1] = 0;
+  wait_placement_idle();
+  for (int r = 0; r < 4; r++) if (bank_named[r][1]) wait_admitted(r, bank_last_index[r][1]);
+  for (int r = 0; r < 4; r++) bank_named[r][1] = 0;
+  $display("random: bank 1 load %s, %s codewords", kind.name(), mirrored ? "reversed" : "plain");
+  bank_state[1] = -1;
+  if (kind == CorruptReadError) start_codebook_read_error(1, mirrored);
+  else start_codebook(1, kind, mirrored);
+  if ($urandom_range(1)) begin
+    reg_write(RegCbCmd, 32'h8000_0001, 1'b1);
+    prog_expected[4] = 1'b1;
+    note_source(FsProgError, 1);
+  end
+  finish_codebook(1, kind == CorruptNone);
+  if (kind == CorruptNone) begin
+    bank_state[1] = mirrored ? 1 : 0;
+  end else begin
+    note_source(FsCbLoad, 1);
+    note_source(load_source(kind), 1);
+  end
+  bank_stable[1] = 1;
+endtask
+
+// a source fails its alive check and poisons one or two rings until the host clears it
+task automatic alive_event();
+  int source = $urandom_range(3);
+  int kind = $urandom_range(3);
+  logic [3:0] rings = 4'(1 << $urandom_range(3));
+  int win_min = $urandom_range(40, 20);
+  int win_max = win_min + $urandom_range(120, 40);
+  logic [7:0] value = 8'($urandom);
+  logic [31:0] data;
+  int poisoned = 0;
+  if ($urandom_range(1)) rings |= 4'(1 << $urandom_range(3));
+  if (rings == 4'hF) rings = 4'h5;
+  poisoned_rings = rings;
+  wait_placement_idle();
+  for (int r = 0; r < 4; r++) begin
+    if (rings[r] && random_jobs[r].exists(int'(desc_prod[r] - 16'd1))) begin
+      wait_admitted(r, desc_prod[r] - 16'd1);
+    end
+  end
+  $display("random: alive source %0d fault %0d poisons rings %b", source, kind, rings);
+  reg_write(RegPoisonRings, 32'(rings) << (4 * source));
+  reg_write(alive_reg(source, OffAliveWinMin), 32'(win_min));
+  reg_write(alive_reg(source, OffAliveWinMax), 32'(win_max));
+  reg_write(alive_reg(source, OffAliveCtrl), 32'h0101);
+
+  // arm, then strobes inside the window and one exactly at its maximum, then the fault
+  alive_pulse(source, value, 2);
+  for (int i = 0; i < 3; i++) begin
+    value++;
+    alive_pulse(source, value, (i == 1) ? win_max : $urandom_range(win_max, win_min));
+  end
+  case (kind)
+    0: alive_pulse(source, value, $urandom_range(win_max, win_min));
+    1: alive_pulse(source, value + 8'd2, $urandom_range(win_max, win_min));
+    2: alive_pulse(source, value + 8'd1, $urandom_range(win_min - 1, 1));
+    default: repeat (win_max + 2) @(posedge clk);
+  endcase
+  mem.mark_queue.push_back(mem.cycle);
+  reg_poll(alive_reg(source, OffAliveStatus), 32'hF, 32'(1 << kind), 1000, "alive fault");
+  reg_write(alive_reg(source, OffAliveCtrl), 32'h0100);
+  note_source(FsAliveStall + kind, 1);
+
+  // jobs of the poisoned rings while the status holds
+  for (int r = 0; r < 4; r++) begin
+    if (!rings[r]) continue;
+    for (int j = $urandom_range(3, 1); j > 0; j--) begin
+      place_random(make_random_job(r, 0, 1));
+      poisoned++;
+    end
+    wait_admitted(r, desc_prod[r] - 16'd1);
+  end
+  reg_check(alive_reg(source, OffAliveStatus), 32'(1 << kind), 32'hF, "alive status held");
+  reg_write(alive_reg(source, OffAliveStatus), 32'hF);
+  reg_write(RegPoisonRings, 32'h0);
+  poisoned_rings = '0;
+  $display("random: %0d jobs placed on poisoned rings", poisoned);
+endtask
+
+// writes that meet running state are refused and reported
+task automatic refused_event();
+  int ring = free_ring();
+  logic [31:0] data;
+  case ($urandom_range(
+      3
+  ))
+    0: begin
+      reg_read(ring_reg(ring, OffRingSize), data);
+      reg_write(ring_reg(ring, OffRingSize), 32'(($urandom_range(14) + 1)), 1'b1);
+      reg_check(ring_reg(ring, OffRingSize), data, 32'hF, "RING_SIZE after a refused write");
+    end
+    1: reg_write(ring_reg(ring, OffDescCons), $urandom, 1'b1);
+    2: reg_write(ring_reg(ring, OffRecCounter), $urandom, 1'b1);
+    default: begin
+      // a calibration write to the set of a job admitted a few cycles ago
+      hd_random_job job = make_random_job(ring, 1, 0);
+      place_random(job);
+      if (job.fault != FaultNone) return;
+      wait_admitted(ring, job.index);
+      reg_write(RegCalBase + 12'(4 * $urandom_range(Cfg.MaxVirt - 1)), 32'h0000_3000, 1'b1);
+      mem.mark_queue.push_back(mem.cycle);
+      prog_expected[6] = 1'b1;
+      note_source(FsProgError, 1);
+      reg_write(RegCalBase + RegCalSetStride, 32'h0000_4000);
+      reg_check(RegCalBase, 32'h0000_4000, '1, "calibration after a refused write");
+      return;
+    end
+  endcase
+  mem.mark_queue.push_back(mem.cycle);
+  prog_expected[ring] = 1'b1;
+  note_source(FsProgError, 1);
+endtask
+
+task automatic priority_event();
+  for (int r = 0; r < 4; r++) set_ring_priority(r, $urandom_range(7));
+endtask
+
+// admission paused on one ring, optionally until it goes idle, and the credit changed meanwhile
+task automatic pause_event();
+  int ring = free_ring();
+  $display("random: ring %0d paused", ring);
+  reg_write(ring_reg(ring, OffRingCtrl), 32'(ring_priority[ring] << 4));
+  reg_write(RegCredit, (32'($urandom_range(64)) << 16) | 32'($urandom_range(6, 1)));
+  if ($urandom_range(1)) begin
+    reg_poll(ring_reg(ring, OffRingStatus), 32'h7, 32'h4, 100_000, "paused ring idle");
+  end else begin
+    repeat ($urandom_range(3000)) @(posedge clk);
+  end
+  set_ring_priority(ring, ring_priority[ring]);
+endtask
+
+// every job of the round has its record, then the registers against the model
+task automatic random_wait_records(int unsigned limit);
+  longint unsigned start = cycle;
+  forever begin
+    int missing = 0;
+    for (int r = 0; r < 4; r++) begin
+      missing += model.rings[r].expected.size() - model.rings[r].accepted.size();
+      missing += model.rings[r].redo.size();
+    end
+    if (missing == 0) break;
+    if (cycle - start > limit) begin
+      fail($sformatf("%0d records missing after %0d cycles", missing, limit));
+      for (int r = 0; r < 4; r++) begin
+        foreach (model.rings[r].expected[i]) begin
+          if (!model.rings[r].accepted.exists(i) || model.rings[r].redo.exists(i))
+            $display(
+                "  ring %0d index %0d fault %02x missing", r, i, model.rings[r].expected[i].fault
+            );
+        end
+      end
+      break;
+    end
+    repeat (64) @(posedge clk);
+  end
+endtask
+
+task automatic random_checkpoint(int round);
+  string what = $sformatf("round %0d", round);
+  logic [31:0] data;
+  logic [31:0] bank_expected = '0;
+  longint unsigned start;
+
+  random_wait_records(400_000);
+  start = cycle;
+  while (!bus_quiet(1'b1) && cycle - start < 20_000) @(posedge clk);
+  for (int r = 0; r < 4; r++) begin
+    reg_poll(ring_reg(r, OffCplProd), 32'hFFFF, 32'(desc_prod[r]), 20_000, {what, ": CPL_PROD"});
+  end
+  ack_run = 0;
+  wait (!ack_busy);
+  repeat (20) @(posedge clk);
+
+  // sticky status against the sources the model gives
+  reg_read(RegFaultStatus, data);
+  sources_seen |= data & SourceMask;
+  if ((sources_definite & ~sources_seen) != 0 || (sources_seen & ~sources_possible) != 0) begin
+    fail($sformatf(
+         "%s: fault sources %06x, expected %06x and at most %06x",
+         what,
+         sources_seen,
+         sources_definite,
+         sources_possible
+         ));
+  end
+  reg_check(RegProgError, 32'(prog_expected), 32'h7F, {what, ": PROG_ERROR"});
+  $display("random: %s sources %06x, required %06x, allowed %06x, PROG_ERROR %02x", what,
+           sources_seen, sources_definite, sources_possible, prog_expected);
+  reg_read(RegIrqStatus, data);
+  if (sources_definite != 0 && !data[8]) fail($sformatf("%s: IRQ_STATUS.error clear", what));
+  if (sources_possible == 0 && data[8]) fail($sformatf("%s: IRQ_STATUS.error set", what));
+  for (int r = 0; r < 4; r++) begin
+    if (done_expected[r] && !data[r]) fail($sformatf("%s: done status of ring %0d clear", what, r));
+  end
+
+  // block, banks, rings and streams at rest
+  reg_check(RegStatus, 32'h9, 32'hF, {what, ": STATUS"});
+  reg_check(RegSafeStatus, 32'h0, 32'h3, {what, ": SAFE_STATUS"});
+  for (int b = 0; b < Cfg.NumBanks; b++) if (bank_state[b] >= 0) bank_expected |= 32'(2 << (2 * b));
+  reg_check(RegBankStatus, bank_expected, '1, {what, ": BANK_STATUS"});
+  for (int r = 0; r < 4; r++) begin
+    reg_check(ring_reg(r, OffDescCons), 32'(desc_prod[r]), 32'hFFFF, {what, ": DESC_CONS"});
+    reg_check(ring_reg(r, OffRingStatus), 32'h5, 32'hF7, {what, ": RING_STATUS"});
+    model.check_complete(r);
+    foreach (model.rings[r].redo[i]) fail($sformatf("ring %0d index %0d: not rewritten", r, i));
+    for (int s = 0; s < 2; s++) begin
+      hd_stream_model stream = (s == 0) ? desc_stream[r] : snap_stream[r];
+      int number = (s == 0) ? StreamDesc0 + r : StreamSnap0 + r;
+      logic [31:0] mask = (stream.pending == 0) ? 32'h1FF_FFFF : 32'h100_FFFF;
+      logic [31:0] expected = {7'h0, stream.valid, 8'(stream.skip), stream.reference};
+      if (!stream.valid) mask = 32'h100_0000;
+      reg_check(stream_reg(number, OffStreamStatus), expected, mask, $sformatf(
+                "%s: stream %0d STATUS", what, number));
+    end
+  end
+  check_bank_jobs(1);
+
+  // clear for the next round
+  reg_write(RegFaultStatus, SourceMask);
+  reg_write(RegProgError, 32'h7F);
+  reg_write(RegIrqStatus, 32'h10F);
+  repeat (8) @(posedge clk);
+  if (fault_pair != FaultPairIdle) fail($sformatf("%s: fault pair not idle after clearing", what));
+  sources_definite = '0;
+  sources_possible = '0;
+  sources_seen = '0;
+  prog_expected = '0;
+  for (int r = 0; r < 4; r++) done_expected[r] = 0;
+  ack_run = 1;
+endtask
+
+// read latency, back-pressure, gap windows, credit and priorities of a round
+task automatic random_knobs();
+  mem.latency_min = $urandom_range(150, 60);
+  mem.latency_max = mem.latency_min + $urandom_range(500);
+  mem.ar_ready_percent = $urandom_range(100, 50);
+  mem.aw_ready_percent = $urandom_range(100, 20);
+  mem.w_ready_percent = $urandom_range(100, 20);
+  mem.b_delay_max = $urandom_range(80, 1);
+  traffic_gap = $urandom_range(600, 0);
+  for (int s = 0; s < 8; s++) begin
+    stream_window[s] = ($urandom_range(2) == 0) ? $urandom_range(4, 2) : 1;
+    reg_write(stream_reg(s, OffStreamCtrl), 32'h100 | 32'(stream_window[s]));
+  end
+  for (int r = 0; r < 4; r++) begin
+    desc_stream[r].window = stream_window[StreamDesc0+r];
+    snap_stream[r].window = stream_window[StreamSnap0+r];
+  end
+  reg_write(RegCredit, (32'($urandom_range(64)) << 16) | 32'($urandom_range(6, 2)));
+  priority_event();
+  $display("random: reads %0d to %0d cycles, AW %0d%%, W %0d%%, windows %p", mem.latency_min,
+           mem.latency_max, mem.aw_ready_percent, mem.w_ready_percent, stream_window);
+endtask
+
+task automatic test_random();
+  int rounds = 12;
+  int jobs = 300;
+  int engine_rounds[2];
+  int rst_round;
+  void'($value$plusargs("JOBS=%d", jobs));
+  random_trace = $test$plusargs("TRACE");
+  timeout_cycles = 20_000 * longint'(jobs) + 2_000_000;
+
+  // block with bank 0 plain, bank 1 reversed and the other banks never loaded
+  model = new();
+  random_skip_limit = $urandom_range(16, 3);
+  for (int r = 0; r < 4; r++) begin
+    desc_source[r] = new(16'hFFF0 + 16'(r * 3));
+    snap_source[r] = new(16'(r * 5000));
+    desc_stream[r] = new();
+    snap_stream[r] = new();
+    desc_stream[r].skip_limit = random_skip_limit;
+    snap_stream[r].skip_limit = random_skip_limit;
+    consume_enable[r] = 1;
+    desc_prod[r] = 0;
+    host_cons[r] = 0;
+    for (int b = 0; b < 4; b++) bank_named[r][b] = 0;
+  end
+  for (int s = 0; s < 8; s++) stream_window[s] = 1;
+  for (int b = 0; b < 4; b++) begin
+    bank_state[b]  = -1;
+    bank_stable[b] = 1;
+  end
+  cb_counter = 16'h0100;
+  reset_block(20);
+  program_streams();
+  load_codebook(0);
+  bank_state[0] = 0;
+  load_codebook(1, 1'b1, CorruptNone, 1'b1);
+  bank_state[1] = 1;
+  for (int r = 0; r < 4; r++) begin
+    setup_ring(r, $urandom_range(5, 2), 0);
+    ring_priority[r] = 0;
+  end
+  reg_write(RegCtrl, 32'h1);
+  consumer_run = 1;
+  own_watch = 1;
+  ack_run = 1;
+  pair_watch = 1;
+  random_order_check = 1;
+  $display("random: %0d jobs in %0d rounds, skip limit %0d, ring sizes %0d %0d %0d %0d", jobs,
+           rounds, random_skip_limit, ring_size_log2[0], ring_size_log2[1], ring_size_log2[2],
+           ring_size_log2[3]);
+
+  engine_rounds[0] = $urandom_range(rounds - 2, 1);
+  engine_rounds[1] = $urandom_range(rounds - 2, 1);
+  rst_round = $urandom_range(rounds - 2, 1);
+  for (int round = 0; round < rounds; round++) begin
+    int events = $urandom_range(3, 1);
+    random_knobs();
+    traffic_jobs_left = jobs / rounds;
+    fork
+      random_traffic();
+      begin
+        if (round == engine_rounds[0] || round == engine_rounds[1] || round == rst_round) begin
+          repeat ($urandom_range(6000, 1000)) @(posedge clk);
+          if (round == rst_round) rst_event();
+          else engine_reset_event();
+        end
+        for (int e = 0; e < events; e++) begin
+          repeat ($urandom_range(4000, 200)) @(posedge clk);
+          case ($urandom_range(
+              5
+          ))
+            0: reload_event();
+            1: alive_event();
+            2: refused_event();
+            3: priority_event();
+            4: pause_event();
+            default: refused_event();
+          endcase
+        end
+      end
+    join
+    random_checkpoint(round);
+    $display("random: round %0d done at %0t, %0d records checked, %0d errors", round, $time,
+             model.records_checked, error_count);
+  end
+
+  // reversed codewords mirror every peak of a scene that ran on both contents
+  foreach (cases.scenes[i]) begin
+    if (bank_reference.exists(
+            $sformatf("%0d:0", cases.scenes[i].id)
+        ) && bank_reference.exists(
+            $sformatf("%0d:1", cases.scenes[i].id)
+        )) begin
+      check_mirror(cases.scenes[i].id);
+    end
+  end
+  if (own_steps == 0) fail("no own alive strobe seen");
+  begin
+    int tally[int];
+    string line = "";
+    for (int r = 0; r < 4; r++) begin
+      foreach (random_jobs[r][i]) begin
+        int code = int'(random_jobs[r][i].fault);
+        tally[code] = tally.exists(code) ? tally[code] + 1 : 1;
+      end
+    end
+    foreach (tally[code]) line = {line, $sformatf(" %02x:%0d", code, tally[code])};
+    $display("random: records by fault code%s", line);
+  end
+endtask
+
+`HD_TB_TEST(random)
