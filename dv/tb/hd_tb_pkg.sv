@@ -330,7 +330,7 @@ package hd_tb_pkg;
     logic [7:0] fault;
     hd_scene scene;
     longint unsigned snap_last_beat;
-    // shape of a job that runs without a model scene, for the record structure
+    // shape of a job without a scene
     int num_basis = 0;
     int num_angles = 0;
     int cw_count = 0;
@@ -468,7 +468,7 @@ package hd_tb_pkg;
         check_shape(data, job.num_basis, job.num_angles, job.cw_count, where);
     endfunction
 
-    // rank, flags, peak order, edge flags and unused entries of a record that ran
+    // record structure of a job that ran
     function automatic void check_shape(const ref bytes_t data, input int num_basis,
                                         input int num_angles, input int cw_count,
                                         input string where);
@@ -631,7 +631,7 @@ package hd_tb_pkg;
     endfunction
   endclass
 
-  // counter, window and skip count of one inbound stream as the specification defines them
+  // stream check model
   class hd_stream_model;
     int window = 1;
     int skip_limit = 16;
@@ -657,7 +657,7 @@ package hd_tb_pkg;
       else if (skip == skip_limit) resync_maybe = 1;
     endfunction
 
-    // returns the low nibble of the fault code, and whether the counter check failed as well
+    // low nibble of the fault code
     function automatic int check(logic [15:0] counter, corrupt_e kind, output bit counter_fails);
       logic [15:0] distance;
       bit counter_ok;
@@ -703,7 +703,7 @@ package hd_tb_pkg;
     endfunction
   endclass
 
-  // counters the host gives the objects of one stream: in order, ahead, replayed, older or swapped
+  // host counters of one stream
   class hd_counter_source;
     logic [15:0] next;
     int held = -1;
@@ -742,7 +742,7 @@ package hd_tb_pkg;
     endfunction
   endclass
 
-  // one job of the random test, kept so that it can be predicted again after a reset
+  // random job stimulus
   class hd_random_job;
     int ring;
     logic [15:0] index;

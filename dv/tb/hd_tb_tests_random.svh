@@ -11,13 +11,13 @@ int stream_window[8];
 int random_skip_limit = 16;
 int ring_priority[4];
 
-// bank content loaded, -1 when not selectable, and whether jobs may name the bank now
+// bank content, -1 when not selectable
 int bank_state[4];
 bit bank_stable[4];
 logic [15:0] bank_last_index[4][4];
 bit bank_named[4][4];
 
-// sources that must be set, sources that may be set, sources seen by the safety manager
+// fault sources of the round
 logic [31:0] sources_definite = '0;
 logic [31:0] sources_possible = '0;
 logic [31:0] sources_seen = '0;
@@ -30,7 +30,7 @@ bit random_busy = 0;
 bit traffic_hold = 0;
 logic [3:0] poisoned_rings = '0;
 
-// safety manager: acknowledge every fault it sees and keep what it read
+// safety manager acknowledging every fault
 bit ack_run = 0;
 bit ack_busy = 0;
 bit pair_watch = 0;
@@ -65,7 +65,7 @@ always @(posedge clk) begin
   end
 end
 
-// the own counter steps by one every OWN_ALIVE cycles whatever happens to the engine
+// own alive counter period
 longint unsigned own_last_strobe = 0;
 logic [7:0] own_last_count = '0;
 bit own_armed = 0;
@@ -92,7 +92,7 @@ always @(posedge clk) begin
   end
 end
 
-// records of a ring leave in ring order, and only a slot answered with an error is written again
+// record order per ring, where only a slot answered with an error may be written again
 int first_write_slot[4] = '{-1, -1, -1, -1};
 int writes_due[4][int];
 bit first_due[4][int];
@@ -100,7 +100,7 @@ bit random_order_check = 0;
 bit random_trace = 0;
 logic [15:0] traced_cons[4];
 
-// +TRACE prints the record writes, their responses and the host's consumer index
+// record write trace
 always @(posedge clk) begin
   if (random_trace && rst_n) begin
     if (axi_req.aw_valid && axi_rsp.aw_ready) begin
@@ -144,7 +144,7 @@ always @(posedge clk) begin
   end
 end
 
-// fault code of a descriptor by the validation rules, in their order
+// validation rules in order
 function automatic logic [7:0] validate(hd_desc_t desc, int misalign);
   int n = desc.num_ch;
   int kb = desc.num_basis;
@@ -176,7 +176,7 @@ function automatic int min2(int a, int b);
   return a < b ? a : b;
 endfunction
 
-// a shape inside every limit, at the limits where asked
+// shapes inside the limits
 function automatic hd_desc_t random_shape(bit at_limits);
   hd_desc_t desc = '0;
   int percent = at_limits ? 60 : 10;
@@ -196,7 +196,7 @@ function automatic hd_desc_t random_shape(bit at_limits);
   return desc;
 endfunction
 
-// one rule broken, the validation function names the code
+// shapes breaking one rule
 function automatic hd_desc_t broken_shape(output int misalign);
   hd_desc_t desc = random_shape($urandom_range(1));
   misalign = 0;
@@ -251,7 +251,7 @@ function automatic int valid_bank();
   return choices[$urandom_range(choices.size()-1)];
 endfunction
 
-// a bank that stays INVALID, or one past the bank count when there is none
+// a bank that stays INVALID
 function automatic int invalid_bank();
   int choices[$];
   for (int b = 0; b < Cfg.NumBanks; b++)
@@ -277,7 +277,7 @@ function automatic hd_scene random_samples(int count);
   return scene;
 endfunction
 
-// a job of the given ring: a model scene, a shape inside or at the limits, or a broken one
+// job mix
 function automatic hd_random_job make_random_job(int ring, bit plain, bit alive);
   hd_random_job job = new();
   int roll = plain ? 0 : $urandom_range(99);
@@ -310,7 +310,7 @@ function automatic hd_random_job make_random_job(int ring, bit plain, bit alive)
   return job;
 endfunction
 
-// the read error of an object is answered once, so a read after it finds the object clean
+// a read error is answered once, so a later read finds the object clean
 function automatic corrupt_e live_kind(corrupt_e kind, longint unsigned error_addr);
   if (kind == CorruptReadError && !mem.read_error.exists(error_addr)) return CorruptNone;
   return kind;
@@ -340,14 +340,14 @@ function automatic void note_stream(hd_stream_model stream, int code, bit counte
   stream.resync_maybe = 0;
 endfunction
 
-// marked beats: the header beat for ID, length and counter faults, the last beat for CRC
+// marked beats
 function automatic void mark_object(longint unsigned addr, int beats, int code);
   for (int b = 0; b < beats; b++) mem.marked_beats.delete(addr + longint'(b * BusBytes));
   if (code == 1) mem.mark_beat(addr + longint'((beats - 1) * BusBytes));
   else if (code >= 2 && code <= 4) mem.mark_beat(addr);
 endfunction
 
-// the job's fault from its objects, the stream state and the state at admission
+// fault prediction
 function automatic void predict_job(hd_random_job job);
   hd_expect expect_job = model.rings[job.ring].expected[int'(job.index)];
   bit counter_fails;
@@ -396,7 +396,7 @@ function automatic void predict_job(hd_random_job job);
   end
 endfunction
 
-// write the job's objects, predict it and publish it
+// job placement
 task automatic random_place(hd_random_job job);
   int ring = job.ring;
   logic [15:0] index = desc_prod[ring];
@@ -547,7 +547,7 @@ task automatic set_ring_priority(int ring, int priority_level);
   reg_write(ring_reg(ring, OffRingCtrl), 32'(priority_level << 4) | 32'h1);
 endtask
 
-// scan of the completion ring from the host's consumer index, then the jobs from there run again
+// recovery scan
 task automatic random_recover_ring(int ring);
   hd_ring_model state = model.rings[ring];
   logic [15:0] index = host_cons[ring];
@@ -633,6 +633,7 @@ task automatic random_recover(bit full_reset);
   pair_watch = 1;
   random_order_check = 1;
   for (int r = 0; r < 4; r++) set_ring_priority(r, ring_priority[r]);
+  reg_write(RegIrqEnable, 32'h10F);
   reg_write(RegCtrl, 32'h1);
   consumer_run = 1;
 endtask
@@ -697,7 +698,7 @@ task automatic rst_event();
   traffic_hold = 0;
 endtask
 
-// bank 1 reloaded while the traffic stays on the other banks
+// bank 1 reload
 task automatic reload_event();
   corrupt_e kinds[5] = '{CorruptNone, CorruptCrc, CorruptId, CorruptLength, CorruptReadError};
   corrupt_e kind = ($urandom_range(2) == 0) ? kinds[$urandom_range(4, 1)] : CorruptNone;
@@ -725,7 +726,7 @@ task automatic reload_event();
   bank_stable[1] = 1;
 endtask
 
-// a source fails its alive check and poisons one or two rings until the host clears it
+// alive fault with ring poisoning
 task automatic alive_event();
   int source = $urandom_range(3);
   int kind = $urandom_range(3);
@@ -750,7 +751,7 @@ task automatic alive_event();
   reg_write(alive_reg(source, OffAliveWinMax), 32'(win_max));
   reg_write(alive_reg(source, OffAliveCtrl), 32'h0101);
 
-  // arm, then strobes inside the window and one exactly at its maximum, then the fault
+  // strobes up to the window maximum
   alive_pulse(source, value, 2);
   for (int i = 0; i < 3; i++) begin
     value++;
@@ -767,7 +768,7 @@ task automatic alive_event();
   reg_write(alive_reg(source, OffAliveCtrl), 32'h0100);
   note_source(FsAliveStall + kind, 1);
 
-  // jobs of the poisoned rings while the status holds
+  // jobs on the poisoned rings
   for (int r = 0; r < 4; r++) begin
     if (!rings[r]) continue;
     for (int j = $urandom_range(3, 1); j > 0; j--) begin
@@ -783,7 +784,7 @@ task automatic alive_event();
   $display("random: %0d jobs placed on poisoned rings", poisoned);
 endtask
 
-// writes that meet running state are refused and reported
+// refused writes
 task automatic refused_event();
   int ring = free_ring();
   logic [31:0] data;
@@ -821,7 +822,7 @@ task automatic priority_event();
   for (int r = 0; r < 4; r++) set_ring_priority(r, $urandom_range(7));
 endtask
 
-// admission paused on one ring, optionally until it goes idle, and the credit changed meanwhile
+// ring pause and credit change
 task automatic pause_event();
   int ring = free_ring();
   $display("random: ring %0d paused", ring);
@@ -835,7 +836,7 @@ task automatic pause_event();
   set_ring_priority(ring, ring_priority[ring]);
 endtask
 
-// every job of the round has its record, then the registers against the model
+// round end checks
 task automatic random_wait_records(int unsigned limit);
   longint unsigned start = cycle;
   forever begin
@@ -877,7 +878,7 @@ task automatic random_checkpoint(int round);
   wait (!ack_busy);
   repeat (20) @(posedge clk);
 
-  // sticky status against the sources the model gives
+  // sticky status
   reg_read(RegFaultStatus, data);
   sources_seen |= data & SourceMask;
   if ((sources_definite & ~sources_seen) != 0 || (sources_seen & ~sources_possible) != 0) begin
@@ -893,6 +894,9 @@ task automatic random_checkpoint(int round);
   $display("random: %s sources %06x, required %06x, allowed %06x, PROG_ERROR %02x", what,
            sources_seen, sources_definite, sources_possible, prog_expected);
   reg_read(RegIrqStatus, data);
+  if (irq_error !== data[8] || irq_done !== (data[3:0] != 0)) begin
+    fail($sformatf("%s: interrupts %b %b with IRQ_STATUS %03x", what, irq_done, irq_error, data));
+  end
   if (sources_definite != 0 && !data[8]) fail($sformatf("%s: IRQ_STATUS.error clear", what));
   if (sources_possible == 0 && data[8]) fail($sformatf("%s: IRQ_STATUS.error set", what));
   for (int r = 0; r < 4; r++) begin
@@ -902,6 +906,10 @@ task automatic random_checkpoint(int round);
   // block, banks, rings and streams at rest
   reg_check(RegStatus, 32'h9, 32'hF, {what, ": STATUS"});
   reg_check(RegSafeStatus, 32'h0, 32'h3, {what, ": SAFE_STATUS"});
+  reg_check(RegEccCorr, 32'h0, '1, {what, ": ECC_CORR"});
+  reg_check(RegEccUncorr, 32'h0, '1, {what, ": ECC_UNCORR"});
+  for (int a = 0; a < 4; a++)
+    reg_check(alive_reg(a, OffAliveStatus), 32'h0, 32'hF, {what, ": ALIVE_STATUS"});
   for (int b = 0; b < Cfg.NumBanks; b++) if (bank_state[b] >= 0) bank_expected |= 32'(2 << (2 * b));
   reg_check(RegBankStatus, bank_expected, '1, {what, ": BANK_STATUS"});
   for (int r = 0; r < 4; r++) begin
@@ -935,7 +943,7 @@ task automatic random_checkpoint(int round);
   ack_run = 1;
 endtask
 
-// read latency, back-pressure, gap windows, credit and priorities of a round
+// round settings
 task automatic random_knobs();
   mem.latency_min = $urandom_range(150, 60);
   mem.latency_max = mem.latency_min + $urandom_range(500);
@@ -964,6 +972,7 @@ task automatic test_random();
   int engine_rounds[2];
   int rst_round;
   void'($value$plusargs("JOBS=%d", jobs));
+  rounds = (jobs + 24) / 25;
   random_trace = $test$plusargs("TRACE");
   timeout_cycles = 20_000 * longint'(jobs) + 2_000_000;
 
@@ -998,6 +1007,7 @@ task automatic test_random();
     setup_ring(r, $urandom_range(5, 2), 0);
     ring_priority[r] = 0;
   end
+  reg_write(RegIrqEnable, 32'h10F);
   reg_write(RegCtrl, 32'h1);
   consumer_run = 1;
   own_watch = 1;
