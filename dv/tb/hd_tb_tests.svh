@@ -1,17 +1,20 @@
+// block code "HD" and version 1.0, as the specification gives them
+localparam logic [31:0] ExpectedId = 32'h4844_0100;
+
 // register reset values
 task automatic check_reset_values();
   logic [31:0] build = 32'(Cfg.NumCh) | (32'(Cfg.NumBasis) << 8) | (32'(Cfg.NumAngles) << 16) |
         (32'(Cfg.NumBanks) << 20) | (32'(Cfg.NumSlots) << 24) | ((Cfg.AxiDataW == 256) ? 32'h1000_0000 : 32'h0);
   logic [31:0] build2 = 32'(Cfg.BankCodewords) | (32'(Cfg.MaxSnap) << 16) | (32'(Cfg.MaxVirt) << 24);
 
-  reg_check(RegId, IdValue, '1, "ID");
+  reg_check(RegId, ExpectedId, '1, "ID");
   reg_check(RegBuild, build, '1, "BUILD");
   reg_check(RegBuild2, build2, '1, "BUILD2");
   reg_check(RegCtrl, 32'h0, 32'h3, "CTRL");
   reg_check(RegStatus, 32'h9, 32'hF, "STATUS");
-  reg_check(RegCredit, 32'h4, 32'hFFFF_000F, "CREDIT");
+  reg_check(RegCredit, ResetCredit, 32'hFFFF_000F, "CREDIT");
   reg_check(RegRankFrac, 32'h100, 32'hFFFF, "RANK_FRAC");
-  reg_check(RegRankFloor, 32'h20, 32'hF_FFFF, "RANK_FLOOR");
+  reg_check(RegRankFloor, ResetRankFloor, 32'hFF_FFFF, "RANK_FLOOR");
   reg_check(RegWatchdog, 32'h1_0000, 32'hFF_FFFF, "WATCHDOG");
   reg_check(RegRetry, 32'h3, 32'hF, "RETRY");
   reg_check(RegSkipLimit, 32'h10, 32'hFF, "SKIP_LIMIT");
@@ -117,10 +120,10 @@ task automatic check_access_rules();
 
   // refused values
   reg_write(RegCredit, 32'h0000_0000, 1'b1);
-  reg_check(RegCredit, 32'h4, 32'hFFFF_000F, "CREDIT after a refused write");
+  reg_check(RegCredit, ResetCredit, 32'hFFFF_000F, "CREDIT after a refused write");
   reg_write(RegCredit, 32'h0020_0003);
   reg_check(RegCredit, 32'h0020_0003, 32'hFFFF_000F, "CREDIT");
-  reg_write(RegCredit, 32'h0000_0004);
+  reg_write(RegCredit, ResetCredit);
   reg_write(RegOwnAlive, 32'h0, 1'b1);
   reg_check(RegOwnAlive, 32'h3E8, 32'hFF_FFFF, "OWN_ALIVE after a refused write");
   reg_write(ring_reg(1, OffRingSize), 32'h0, 1'b1);
@@ -471,7 +474,7 @@ endtask
 task automatic recover_after_reset(bit full_reset);
   if (full_reset) begin
     // the first access right after the release
-    reg_check(RegId, IdValue, '1, "ID in the first cycle after rst_ni");
+    reg_check(RegId, ExpectedId, '1, "ID in the first cycle after rst_ni");
     setup_streams();
     cb_counter = 16'h0300;
     load_codebook(0);

@@ -76,6 +76,7 @@ make mutants    # the planted-fault table, each fault applied to a copy and run 
 make test       # unit and top-level tests, closing with "N passed, N failed"
 make coverage   # line, branch and cover-point coverage of both builds from the top-level tests
 make test-4state # the top-level tests in the team simulator from a random start state (not in CI)
+make gate       # frame on the small build's netlist, four-state from X, outputs known after reset (not in CI)
 make model      # Rumur models of the read path and the checker pipeline (not in CI)
 make synth      # synthesis of both builds at 450 MHz (not in CI); make synth-unit UNIT=name for one unit
 ```
@@ -104,7 +105,7 @@ targets are those of the requirements.
 | Cover points of the test plan hit | all | 41 of 41 in each build | | `make coverage` |
 | Formal proofs (small build) | all pass | 21 of 21 proof tasks, and the wrap witness fails as it must | | `make formal` |
 | Planted faults | all caught, at most 2 waived | 29 killed, 4 proved equivalent, 1 waived (34 rows) | | `make mutants` |
-| Setup slack at 450 MHz with 150 ps held back for wires, synthesis estimate | 0 or more | +4 | -24 (missed; `hd_qr` alone -32, `make synth-unit`) | `make synth` |
+| Setup slack at 450 MHz with 150 ps held back for wires, synthesis estimate | 0 or more | -10 (missed) | -105 (missed; `hd_qr` alone -32, `make synth-unit`) | `make synth` |
 
 The accuracy targets are missed, and `accuracy` fails on both builds. The
 miss is classified in the numeric precision section of
