@@ -290,7 +290,7 @@ throughput_st  V pass          V pass          256.0822 and 512.5431 cycles per 
 Random test
 -----------
 
-``random`` places 300 jobs (``+JOBS``) on the four rings in 12 rounds, all
+``random`` places 300 jobs (``+JOBS``) on the four rings in rounds of 25, all
 drawn from the seed. Each round draws the read latency (a minimum of 60 to 150
 cycles and a spread of up to 500), the AR, AW and W ready rates, the B delay,
 the gap window of every descriptor and snapshot stream (1, or 2 to 4), the
@@ -321,10 +321,14 @@ round:
 * a refused write of RING_SIZE, DESC_CONS or REC_COUNTER of an enabled ring,
   or of a calibration coefficient of set 0 right after a job that uses it is
   admitted, followed by a write to set 1 that must be taken,
-* new ring priorities.
+* new ring priorities,
+* admission of one ring stopped by clearing its ENABLE, until the ring is
+  idle or for a random time, with a new credit meanwhile.
 
 One or two engine resets and one ``rst_ni`` fall in rounds drawn from the
-seed, under traffic. The host then recovers every ring by the forward scan.
+seed, under traffic. Before half of them a record is answered with SLVERR
+three times and the next record of its ring lands first (DR5). The host then
+recovers every ring by the forward scan.
 
 The model predicts the fault code of every job from the validation rules, the
 state at admission (alive poisoning and bank state) and one model per stream
@@ -340,20 +344,21 @@ fault, so that the pair is idle again before the next marked beat. Every
 marked beat, alive fault and refused write must see the pair at fault within
 32 cycles. The own alive strobe must come every 1,000 cycles and step the
 count by one, except across ``rst_ni``. The records of a ring must be issued
-in slot order, except the retry of a slot answered with an error.
+in slot order, and a slot is written again only after an error response.
 
-At the end of each round the test waits for every record, then checks that
-every job has exactly one record with the predicted fault code, that the
+At the end of each round the test waits for every record and checks that
+every job has exactly one record with the predicted fault code, and that the
 sources read by the safety manager include every source the round must raise
-and none that it cannot raise, and checks PROG_ERROR, the IRQ_STATUS error
-and done bits, STATUS, BANK_STATUS, DESC_CONS, RING_STATUS and the reference,
-valid flag and skip count of each descriptor and snapshot stream. A counter
-fault behind another fault of the same object, and a skip count that fails
-again at its limit, may raise their source but need not. Clean scene jobs are
-checked against the model's exponent and rank, every clean run of a scene on
-the same bank content must give the same record, and a scene that ran on both
-bank contents must mirror its peaks. Other clean jobs are checked for rank,
-low-rank flag, peak order, edge flags and zero entries.
+and none that it cannot raise. A counter fault behind another fault of the
+same object, and a skip count that fails again at its limit, may raise their
+source but need not. It then checks PROG_ERROR, IRQ_STATUS and the interrupt
+pins, STATUS, SAFE_STATUS, BANK_STATUS, ECC_CORR, ECC_UNCORR, ALIVE_STATUS,
+DESC_CONS, RING_STATUS, and the reference, valid flag and skip count of each
+descriptor and snapshot stream. Clean scene jobs are checked against the
+model's exponent and rank, every clean run of a scene on the same bank content
+must give the same record, and a scene that ran on both bank contents must
+mirror its peaks. Other clean jobs are checked for rank, low-rank flag, peak
+order, edge flags and zero entries.
 
 Results
 -------
