@@ -193,8 +193,8 @@ progerr     Ring-position writes to an enabled ring with jobs in flight and to  
 throughput  Cycles per record in steady state and worst latency, at read        Throughput, latency,    V pass        V pass
             latency 100 to 400 with write back-pressure (2,000 jobs)            DR9
 accuracy    Peak indices and offsets over 2,000 random scenes                   Accuracy                V fail        V fail
-random      About 300 jobs mixing use cases 1 to 5 from the seed (see Random    Use cases 1 to 5, DR3,  see Random    see Random
-            test)                                                               DR5                     test          test
+random      About 300 jobs mixing use cases 1 to 5 from the seed (see Random    Use cases 1 to 5, DR3,  V pass,       V pass,
+            test)                                                               DR5                     S not run     S not run
 ==========  ==================================================================  ======================  ============  ============
 
 Bit flips through the RAM backdoor (use case 4) and the self-test are tested
@@ -359,6 +359,19 @@ model's exponent and rank, every clean run of a scene on the same bank content
 must give the same record, and a scene that ran on both bank contents must
 mirror its peaks. Other clean jobs are checked for rank, low-rank flag, peak
 order, edge flags and zero entries.
+
+The test was run at seeds 1 to 5 on both builds in Verilator
+(``SEED=n dv/run.sh random BUILD``) on the RTL with the 24-bit QR word and the
+registered alive inputs, and at seeds 6 to 30 as well. Every run passed. The
+table gives the simulation time of one run, without the model build, on a
+loaded machine.
+
+=======  ===============  ===============  =============================
+Build    Seeds            Result           Simulation time per seed
+=======  ===============  ===============  =============================
+small    1 to 5           V pass           5 to 7 s
+large    1 to 5           V pass           14 to 18 s
+=======  ===============  ===============  =============================
 
 Results
 -------
