@@ -194,7 +194,7 @@ throughput  Cycles per record in steady state and worst latency, at read        
             latency 100 to 400 with write back-pressure (2,000 jobs)            DR9
 accuracy    Peak indices and offsets over 2,000 random scenes                   Accuracy                V fail        V fail
 random      About 300 jobs mixing use cases 1 to 5 from the seed (see Random    Use cases 1 to 5, DR3,  V pass,       V pass,
-            test)                                                               DR5                     S not run     S not run
+            test)                                                               DR5                     S pass        S pass
 ==========  ==================================================================  ======================  ============  ============
 
 Bit flips through the RAM backdoor (use case 4) and the self-test are tested
@@ -362,7 +362,8 @@ order, edge flags and zero entries.
 
 The test was run at seeds 1 to 5 on both builds in Verilator
 (``SEED=n dv/run.sh random BUILD``) on the RTL with the 24-bit QR word and the
-registered alive inputs, and at seeds 6 to 30 as well. Every run passed. The
+registered alive inputs, and at seeds 6 to 30 as well, and at seed 1 on both
+builds in the team simulator from a random start state. Every run passed. The
 table gives the simulation time of one run, without the model build, on a
 loaded machine.
 
