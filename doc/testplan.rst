@@ -194,6 +194,9 @@ throughput  Cycles per record in steady state and worst latency, at read        
             latency 100 to 400 with write back-pressure (2,000 jobs)            DR9                     S pass        S pass
 accuracy    Peak indices and offsets over 2,000 random scenes                   Accuracy                V fail,       V fail,
                                                                                                         S fail        S fail
+random scenes                   Accuracy                V fail        V fail
+random      About 300 jobs mixing use cases 1 to 5 from the seed (see Random    Use cases 1 to 5, DR3,  V pass,       V pass,
+            test)                                                               DR5                     S pass        S pass
 ==========  ==================================================================  ======================  ============  ============
 
 Bit flips through the RAM backdoor (use case 4) and the self-test are tested
@@ -286,6 +289,93 @@ throughput_st  V pass          V pass          256.0822 and 512.5431 cycles per 
                                                self-test on, against limits of 258.56 and 517.12.
                                                One (small) and two (large) self-tests passed
 =============  ==============  ==============  ==========================================================
+
+Random test
+-----------
+
+``random`` places 300 jobs (``+JOBS``) on the four rings in rounds of 25, all
+drawn from the seed. Each round draws the read latency (a minimum of 60 to 150
+cycles and a spread of up to 500), the AR, AW and W ready rates, the B delay,
+the gap window of every descriptor and snapshot stream (1, or 2 to 4), the
+admission credit (2 to 6) and fetch delay (up to 64 cycles), and the ring
+priorities. The skip limit (3 to 16) and the ring sizes (4 to 32 entries) are
+drawn once.
+
+A job is a scene of the build's case file on a VALID bank (40%), a random
+shape inside every limit (35%) or at the limits (7%), a shape that breaks one
+rule (8%: Kb above N, the slot capacity, L x S, S, a field range or the
+snapshot alignment), or a shape on a bank that is INVALID or above the bank
+count (10%). Each descriptor and each snapshot block carries a bad CRC, data
+ID or length, or an SLVERR or DECERR on a random beat, with a chance of 8%.
+Counters run in order, jump ahead inside or beyond the gap window, repeat, go
+back, or swap with the next object of the stream. 6% of the records are
+answered with SLVERR one to three times.
+
+While the traffic runs, one to three of these events take place in each
+round:
+
+* a reload of bank 1, good or failing on CRC, data ID, length or SLVERR, with
+  a second START refused half the time. New jobs stay off bank 1, and every
+  job on bank 1 is admitted before the load starts,
+* an alive fault (stall, jump, early strobe or expiry, after strobes inside
+  the window and one exactly at its maximum) on a source whose POISON_RINGS
+  field names one or two rings. One to three jobs per poisoned ring are
+  placed and admitted before the host clears ALIVE_STATUS,
+* a refused write of RING_SIZE, DESC_CONS or REC_COUNTER of an enabled ring,
+  or of a calibration coefficient of set 0 right after a job that uses it is
+  admitted, followed by a write to set 1 that must be taken,
+* new ring priorities,
+* admission of one ring stopped by clearing its ENABLE, until the ring is
+  idle or for a random time, with a new credit meanwhile.
+
+One or two engine resets and one ``rst_ni`` fall in rounds drawn from the
+seed, under traffic. Before half of them a record is answered with SLVERR
+three times and the next record of its ring lands first (DR5). The host then
+recovers every ring by the forward scan.
+
+The model predicts the fault code of every job from the validation rules, the
+state at admission (alive poisoning and bank state) and one model per stream
+of the reference counter, the valid flag, the skip count and the jobs
+poisoned before their snapshot read, by the rules of the stream checks. After
+a reset it clears the stream models and predicts every job from the resume
+index again, taking into account read errors that the memory model has
+already answered. A record written before the reset must be written again
+and equal the first, unless the prediction has changed.
+
+A safety manager reads and clears FAULT_STATUS whenever the pair shows a
+fault, so that the pair is idle again before the next marked beat. Every
+marked beat, alive fault and refused write must see the pair at fault within
+32 cycles. The own alive strobe must come every 1,000 cycles and step the
+count by one, except across ``rst_ni``. The records of a ring must be issued
+in slot order, and a slot is written again only after an error response.
+
+At the end of each round the test waits for every record and checks that
+every job has exactly one record with the predicted fault code, and that the
+sources read by the safety manager include every source the round must raise
+and none that it cannot raise. A counter fault behind another fault of the
+same object, and a skip count that fails again at its limit, may raise their
+source but need not. It then checks PROG_ERROR, IRQ_STATUS and the interrupt
+pins, STATUS, SAFE_STATUS, BANK_STATUS, ECC_CORR, ECC_UNCORR, ALIVE_STATUS,
+DESC_CONS, RING_STATUS, and the reference, valid flag and skip count of each
+descriptor and snapshot stream. Clean scene jobs are checked against the
+model's exponent and rank, every clean run of a scene on the same bank content
+must give the same record, and a scene that ran on both bank contents must
+mirror its peaks. Other clean jobs are checked for rank, low-rank flag, peak
+order, edge flags and zero entries.
+
+The test was run at seeds 1 to 5 on both builds in Verilator
+(``SEED=n dv/run.sh random BUILD``) on the RTL with the 24-bit QR word and the
+registered alive inputs, and at seeds 6 to 30 as well, and at seed 1 on both
+builds in the team simulator from a random start state. Every run passed. The
+table gives the simulation time of one run, without the model build, on a
+loaded machine.
+
+=======  ===============  ===============  =============================
+Build    Seeds            Result           Simulation time per seed
+=======  ===============  ===============  =============================
+small    1 to 5           V pass           5 to 7 s
+large    1 to 5           V pass           14 to 18 s
+=======  ===============  ===============  =============================
 
 Results
 -------

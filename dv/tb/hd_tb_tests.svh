@@ -1502,7 +1502,8 @@ string test_names[$] = '{
     "selftest",
     "throughput_st",
     "stray",
-    "progerr"
+    "progerr",
+    "random"
 };
 
 `define HD_TB_TEST(name) \
