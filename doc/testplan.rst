@@ -194,7 +194,6 @@ throughput  Cycles per record in steady state and worst latency, at read        
             latency 100 to 400 with write back-pressure (2,000 jobs)            DR9                     S pass        S pass
 accuracy    Peak indices and offsets over 2,000 random scenes                   Accuracy                V fail,       V fail,
                                                                                                         S fail        S fail
-random scenes                   Accuracy                V fail        V fail
 random      About 300 jobs mixing use cases 1 to 5 from the seed (see Random    Use cases 1 to 5, DR3,  V pass,       V pass,
             test)                                                               DR5                     S pass        S pass
 ==========  ==================================================================  ======================  ============  ============
