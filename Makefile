@@ -14,7 +14,61 @@ include tools/synth.mk
 
 all: ci
 
-ci: lint elab formal mutants test coverage
+JOBS ?= $(shell nproc)
+LOGS := $(BUILD)/logs
+
+# the checks run their steps side by side within one budget of JOBS jobs unless make is given
+# -j, and the simulator's compiles and eqy join that budget through make's job server
+ifeq ($(filter -j%,$(MAKEFLAGS)),)
+ifneq ($(filter all ci ci-runs test test-runs formal formal-runs mutants mutant-runs,$(or $(MAKECMDGOALS),all)),)
+MAKEFLAGS += -j$(JOBS)
+endif
+endif
+
+# every step is a job of its own: tests, proof tasks and planted faults
+TEST_RUNS := $(addprefix test/,$(shell bash dv/regress.sh list))
+FORMAL_RUNS := $(addprefix formal/,$(shell bash formal/run.sh list))
+MUTANT_RUNS := $(addprefix mutant/,$(shell python3 dv/mutants/mutants.py list))
+MEASURE_RUNS := $(filter test/throughput-% test/throughput_st-% test/accuracy-%,$(TEST_RUNS))
+TOP_RUNS := $(filter-out test/unit-% $(MEASURE_RUNS),$(TEST_RUNS))
+TESTBENCHES := testbench/plain-small testbench/plain-large testbench/cov-small testbench/cov-large
+CHECKS := lint elab formal mutants test coverage
+
+.PHONY: ci-runs test-runs formal-runs mutant-runs $(TEST_RUNS) $(FORMAL_RUNS) $(MUTANT_RUNS) \
+	$(TESTBENCHES) $(addprefix check/,$(CHECKS)) $(addprefix report/,$(CHECKS))
+
+# the measurement runs take longest and start first, the short checks fill the gaps
+ci-runs: $(MEASURE_RUNS) $(TESTBENCHES) $(FORMAL_RUNS) $(MUTANT_RUNS) $(TOP_RUNS) $(TEST_RUNS) \
+	check/lint check/elab check/coverage
+
+# each check's report goes to its own file, and a failing one is shown in full at the end
+ci:
+	@rm -rf $(LOGS) $(BUILD)/formal/*.result $(BUILD)/mutants/*.verdict
+	+@$(MAKE) --no-print-directory -k -Otarget ci-runs || true
+	@status=0; \
+	for check in $(CHECKS); do \
+	  if $(MAKE) --no-print-directory -s report/$$check > $(LOGS)/$$check.report 2>&1; then \
+	    printf '%-9s PASS  %s\n' $$check "$$(tail -n 1 $(LOGS)/$$check.report)"; \
+	  else \
+	    printf '%-9s FAIL  %s\n' $$check $(LOGS)/$$check.report; status=1; \
+	    grep -v -E '^PASS|: PASS$$|FAIL as expected$$' $(LOGS)/$$check.report | tail -n 40 | sed 's/^/    /'; \
+	  fi; \
+	done; exit $$status
+
+report/test: ; @bash dv/regress.sh report
+report/formal: ; @bash formal/run.sh report
+report/mutants: ; @python3 dv/mutants/mutants.py report
+report/lint report/elab report/coverage: report/%:
+	@cat $(LOGS)/$*.log
+	@[ "$$(cat $(LOGS)/$*.status 2> /dev/null)" = 0 ]
+
+$(addprefix check/,lint elab coverage): check/%:
+	@mkdir -p $(LOGS)
+	+@$(MAKE) --no-print-directory $* > $(LOGS)/$*.log 2>&1; echo $$? > $(LOGS)/$*.status
+	@[ "$$(cat $(LOGS)/$*.status)" = 0 ] && echo "PASS $*" || echo "FAIL $* ($(LOGS)/$*.log)"
+
+# coverage takes the data of the top-level tests
+check/coverage: $(TOP_RUNS)
 
 lint: lint-verilator lint-slang
 
@@ -27,7 +81,26 @@ lint-slang:
 	slang -q -f $(RTL_F) rtl/top/hd_doa_small.sv --top $(SMALL_TOP)
 
 test:
-	bash dv/regress.sh
+	@rm -rf $(LOGS)/test
+	+@$(MAKE) --no-print-directory -k -Otarget test-runs || true
+	@bash dv/regress.sh report
+
+test-runs: $(TEST_RUNS)
+
+$(TEST_RUNS): test/%:
+	+@bash dv/regress.sh run $*
+
+# each top-level test waits for the testbench of its build, with or without coverage
+$(filter %-small,$(TOP_RUNS)): testbench/cov-small
+$(filter %-large,$(TOP_RUNS)): testbench/cov-large
+$(filter %-small,$(MEASURE_RUNS)): testbench/plain-small
+$(filter %-large,$(MEASURE_RUNS)): testbench/plain-large
+
+testbench/plain-small testbench/plain-large: testbench/plain-%:
+	+@BUILD_ONLY=1 bash dv/run.sh build $*
+
+testbench/cov-small testbench/cov-large: testbench/cov-%:
+	+@BUILD_ONLY=1 COVERAGE=1 bash dv/run.sh build $*
 
 elab: elab-large elab-small
 
@@ -35,10 +108,24 @@ model:
 	bash model/run.sh
 
 mutants:
-	python3 dv/mutants/mutants.py run
+	@rm -f $(BUILD)/mutants/*.verdict
+	+@$(MAKE) --no-print-directory -k -Otarget mutant-runs || true
+	@python3 dv/mutants/mutants.py report
+
+mutant-runs: $(MUTANT_RUNS)
+
+$(MUTANT_RUNS): mutant/%:
+	+@python3 dv/mutants/mutants.py run --jobs 1 $*
 
 formal:
-	bash formal/run.sh
+	@rm -f $(BUILD)/formal/*.result
+	+@$(MAKE) --no-print-directory -k -Otarget formal-runs || true
+	@bash formal/run.sh report
+
+formal-runs: $(FORMAL_RUNS)
+
+$(FORMAL_RUNS): formal/%:
+	@bash formal/run.sh run $*
 
 # the accuracy runs alone at any seed (make -k accuracy SEED=2)
 SEED ?= 1

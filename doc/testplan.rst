@@ -27,7 +27,9 @@ With ``COVERAGE=1`` the Verilator build adds line, branch and user coverage,
 is placed in ``build/cov/BUILD`` and writes one coverage file per test and
 seed. ``make test`` runs the top-level tests in that build, except the
 measurement tests (``throughput``, ``throughput_st`` and ``accuracy``), which
-run in the plain build. ``dv/coverage.sh`` (``make coverage``) merges the files
+run in the plain build. Each test is a make job of its own, with its log in
+``build/logs/test`` (``make test/accuracy-small`` runs one). The measurement
+tests start first because they take longest. ``dv/coverage.sh`` (``make coverage``) merges the files
 of each build, runs any test whose file is missing or older than the sources,
 prints line and branch coverage of the files under ``rtl/`` per unit and in
 total, and lists every cover point with its hit count. It fails when either

@@ -76,18 +76,22 @@ if [ "$simulator" = verilator ]; then
   # and the lock keeps tests that start together from building the same model twice
   stamp=$out/obj/build.stamp
   mkdir -p "$out/obj"
+  # under make -j the compile takes its jobs from make's job budget
+  build_jobs=(-j "${BUILD_JOBS:-$(nproc)}")
+  [[ ${MAKEFLAGS:-} == *jobserver-auth* ]] && build_jobs=()
   (
     flock 9
     if [ ! -x "$binary" ] || [ ! -f "$stamp" ] ||
       [ -n "$(find $sources rtl/hd_doa.f dv/tb "$filelist" -newer "$stamp" 2>/dev/null | head -1)" ]; then
       touch "$stamp.new"
-      verilator --binary --timing --assert -j "${BUILD_JOBS:-$(nproc)}" --top-module tb -f "$filelist" \
+      verilator --binary --timing --assert "${build_jobs[@]}" --top-module tb -f "$filelist" \
         --x-assign unique --x-initial unique --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
         "${cov_flags[@]}" -Mdir "$out/obj" -o Vtb > "$out/build.log" 2>&1 ||
         { tail -40 "$out/build.log"; exit 1; }
       mv "$stamp.new" "$stamp"
     fi
   ) 9> "$out/build.lock"
+  [ "${BUILD_ONLY:-0}" = 1 ] && exit 0
   [ "$coverage" = 1 ] && plusargs+=(+verilator+coverage+file+"$out/data/${test_name}_$seed.dat")
   status=0
   "$binary" +verilator+seed+"$seed" +verilator+rand+reset+2 +verilator+error+limit+1000 \

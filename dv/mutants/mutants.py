@@ -145,33 +145,7 @@ def read_table():
         return list(csv.DictReader(handle, delimiter="\t"))
 
 
-def run_one(row, build):
-    work = os.path.join(ROOT, "build", "mutants", row["id"])
-    shutil.rmtree(work, ignore_errors=True)
-    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
-    if not apply_row(row, work):
-        return row, "line gone"
-    log = os.path.join(work, "mutant.log")
-    with open(log, "w") as handle:
-        try:
-            result = subprocess.run(test_command(row["test"], build), cwd=work, stdout=handle,
-                                    stderr=subprocess.STDOUT, timeout=1800)
-        except subprocess.TimeoutExpired:
-            return row, "time-out"
-    with open(log) as handle:
-        text = handle.read()
-    # a build error or a time-out is never a kill
-    if "%Error: Exiting due to" in text or re.search(r"\.cpp:\d+:\d+: error:", text):
-        verdict = "build error"
-    elif result.returncode == 0:
-        verdict = "survived"
-    else:
-        verdict = "killed"
-    return row, verdict
-
-
-def run(args):
-    rows = read_table()
+def read_waivers():
     waived = {}
     waiver_file = os.path.join(ROOT, "dv", "mutants", "waived.tsv")
     if os.path.exists(waiver_file):
@@ -180,26 +154,82 @@ def run(args):
                 if line.strip() and not line.startswith("#"):
                     key, reason = line.rstrip("\n").split("\t", 1)
                     waived[key] = reason
-    if args.only:
-        rows = [row for row in rows if row["id"] in args.only]
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_one(row, args.build), rows))
+    return waived
+
+
+def verdict_file(row):
+    return os.path.join(ROOT, "build", "mutants", row["id"] + ".verdict")
+
+
+def run_one(row, build, waived):
+    work = os.path.join(ROOT, "build", "mutants", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    if os.path.exists(verdict_file(row)):
+        os.remove(verdict_file(row))
+    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
+    verdict = "line gone" if not apply_row(row, work) else test_row(row, build, work)
+
     # a survivor passes only when its equivalence proof runs and succeeds now
-    for index, (row, verdict) in enumerate(results):
-        script = os.path.join(ROOT, "dv", "mutants", "equiv", row["id"], "run.sh")
-        if verdict == "survived" and row["id"] not in waived and os.path.exists(script):
-            try:
-                proof = subprocess.run(["bash", script], cwd=ROOT, capture_output=True, text=True,
-                                       env=dict(os.environ, BUILDS=args.build), timeout=3600)
-                if proof.returncode == 0:
-                    results[index] = (row, "proved equivalent")
-            except subprocess.TimeoutExpired:
-                pass
+    script = os.path.join(ROOT, "dv", "mutants", "equiv", row["id"], "run.sh")
+    if verdict == "survived" and row["id"] not in waived and os.path.exists(script):
+        try:
+            proof = subprocess.run(["bash", script], cwd=ROOT, capture_output=True, text=True,
+                                   env=dict(os.environ, BUILDS=build), timeout=3600)
+            if proof.returncode == 0:
+                verdict = "proved equivalent"
+        except subprocess.TimeoutExpired:
+            pass
+    with open(verdict_file(row), "w") as handle:
+        handle.write(verdict + "\n")
+    return verdict
+
+
+def test_row(row, build, work):
+    log = os.path.join(work, "mutant.log")
+    with open(log, "w") as handle:
+        try:
+            result = subprocess.run(test_command(row["test"], build), cwd=work, stdout=handle,
+                                    stderr=subprocess.STDOUT, timeout=1800)
+        except subprocess.TimeoutExpired:
+            return "time-out"
+    with open(log) as handle:
+        text = handle.read()
+    # a build error or a time-out is never a kill
+    if "%Error: Exiting due to" in text or re.search(r"\.cpp:\d+:\d+: error:", text):
+        return "build error"
+    if result.returncode == 0:
+        return "survived"
+    return "killed"
+
+
+def line(row, verdict, waived):
+    """The row's report line and whether the row passes."""
+    ok = verdict in ("killed", "proved equivalent") or (verdict == "survived" and row["id"] in waived)
+    note = f" (waived: {waived[row['id']]})" if verdict == "survived" and row["id"] in waived else ""
+    return f"{'PASS' if ok else 'FAIL'} mutant-{row['id']} {row['file']}:{row['line']} {verdict}{note}", ok
+
+
+def run(args):
+    rows = [row for row in read_table() if not args.only or row["id"] in args.only]
+    waived = read_waivers()
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        verdicts = pool.map(lambda row: run_one(row, args.build, waived), rows)
+        for row, verdict in zip(rows, verdicts):
+            print(line(row, verdict, waived)[0], flush=True)
+    return 0
+
+
+def report():
+    waived = read_waivers()
     passed = failed = 0
-    for row, verdict in results:
-        ok = verdict in ("killed", "proved equivalent") or (verdict == "survived" and row["id"] in waived)
-        note = f" (waived: {waived[row['id']]})" if verdict == "survived" and row["id"] in waived else ""
-        print(f"{'PASS' if ok else 'FAIL'} mutant-{row['id']} {row['file']}:{row['line']} {verdict}{note}")
+    for row in read_table():
+        try:
+            with open(verdict_file(row)) as handle:
+                verdict = handle.read().strip()
+        except FileNotFoundError:
+            verdict = "did not run"
+        text, ok = line(row, verdict, waived)
+        print(text)
         passed += ok
         failed += not ok
     print(f"{passed} passed, {failed} failed")
@@ -219,6 +249,8 @@ def main():
     run_parser.add_argument("--build", default="small")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     run_parser.add_argument("only", nargs="*")
+    sub.add_parser("list")
+    sub.add_parser("report")
     apply_parser = sub.add_parser("apply")
     apply_parser.add_argument("id")
     apply_parser.add_argument("tree")
@@ -231,6 +263,11 @@ def main():
         if not apply_row(row, args.tree):
             sys.exit(f"{args.id}: line {row['line']} of {row['file']} has changed")
         return 0
+    if args.command == "list":
+        print("\n".join(row["id"] for row in read_table()))
+        return 0
+    if args.command == "report":
+        return report()
     return run(args)
 
 

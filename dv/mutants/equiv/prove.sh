@@ -21,7 +21,10 @@ ln -s "$root" "$out/gold"
 python3 "$root/dv/mutants/mutants.py" apply "$id" "$out/gate"
 
 sed "s/HdCfgSmall/$cfg/g" "$root/dv/mutants/equiv/$id/$id.eqy" > "$out/$id.eqy"
+# under make -j the partitions take their jobs from make's job budget
+jobs=(-j "$(nproc)")
+[[ ${MAKEFLAGS:-} == *jobserver-auth* ]] && jobs=()
 cd "$out"
-eqy -f -j "$(nproc)" "$id.eqy" > eqy.log 2>&1 || { tail -20 eqy.log; echo "FAIL $id $build"; exit 1; }
+eqy -f "${jobs[@]}" "$id.eqy" > eqy.log 2>&1 || { tail -20 eqy.log; echo "FAIL $id $build"; exit 1; }
 grep -q "Successfully proved designs equivalent" eqy.log || { tail -20 eqy.log; echo "FAIL $id $build"; exit 1; }
 echo "PASS $id $build"

@@ -14,8 +14,12 @@ mkdir -p "$out"
 
 python3 "$here/gen_objects.py" "$build" "$out/vectors.txt"
 
+# under make -j the compile joins make's job budget
+jobs="-j 2"
+case ${MAKEFLAGS:-} in *jobserver-auth*) jobs= ;; esac
+
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $define \
-  -j 2 --top-module tb -Mdir "$out/obj" -o tb \
+  $jobs --top-module tb -Mdir "$out/obj" -o tb \
   "$root/rtl/pkg/hd_pkg.sv" \
   "$root/rtl/common/hd_fifo.sv" \
   "$root/rtl/common/hd_ram_sp.sv" \

@@ -17,10 +17,14 @@ cd "$root"
 
 common="rtl/pkg/hd_pkg.sv rtl/pkg/hd_reg_pkg.sv rtl/common/hd_fifo.sv rtl/common/hd_ram_sp.sv rtl/common/hd_ram_1r1w.sv rtl/common/hd_secded_enc.sv rtl/common/hd_secded_dec.sv"
 status=0
+# under make -j the compile joins make's job budget
+jobs="-j 2"
+case ${MAKEFLAGS:-} in *jobserver-auth*) jobs= ;; esac
+
 for unit in cond cov cb; do
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --top-module "tb_$unit" -GSmall="$small" $common "rtl/$unit/hd_$unit.sv" \
-    "dv/unit/front/tb_$unit.sv" --Mdir "$out/$unit" -o "tb_$unit" -j 2 \
+    "dv/unit/front/tb_$unit.sv" --Mdir "$out/$unit" -o "tb_$unit" $jobs \
     > "$out/build-$unit.log" 2>&1 || { tail -30 "$out/build-$unit.log" >&2; status=1; continue; }
   for seed in $seeds; do
     log=$out/run-$unit-$seed.log

@@ -16,8 +16,12 @@ esac
 
 mkdir -p "$out"
 cd "$root"
+# under make -j the compile joins make's job budget
+jobs="-j 2"
+case ${MAKEFLAGS:-} in *jobserver-auth*) jobs= ;; esac
+
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  -j 2 --Mdir "$out" --top-module tb -o tb $defines \
+  $jobs --Mdir "$out" --top-module tb -o tb $defines \
   -f dv/unit/jobs/files.f > "$out/build.log" 2>&1 || { tail -40 "$out/build.log"; exit 1; }
 
 for seed in $seeds; do

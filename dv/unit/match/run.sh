@@ -18,11 +18,15 @@ cd "$root"
 
 python3 dv/unit/match/match_model.py "$build" "$out" --seed "$seed"
 
+# under make -j the compile joins make's job budget
+jobs="-j 2"
+case ${MAKEFLAGS:-} in *jobserver-auth*) jobs= ;; esac
+
 # the codebook read latency is swept over the range the bank RAMs may take
 for latency in $latencies; do
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --top-module tb_match -GSmall="$small" -GReadLatency="$latency" -f dv/unit/match/match.f \
-    --Mdir "$out/obj_$latency" -o tb_match -j 2 >"$out/build_$latency.log" 2>&1 || {
+    --Mdir "$out/obj_$latency" -o tb_match $jobs >"$out/build_$latency.log" 2>&1 || {
     tail -30 "$out/build_$latency.log" >&2
     exit 1
   }

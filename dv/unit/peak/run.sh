@@ -17,9 +17,13 @@ cd "$root"
 
 python3 dv/unit/peak/peak_model.py "$build" "$out/cases.txt" --seed "$seed"
 
+# under make -j the compile joins make's job budget
+jobs="-j 2"
+case ${MAKEFLAGS:-} in *jobserver-auth*) jobs= ;; esac
+
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --top-module tb_peak -GSmall="$small" -f dv/unit/peak/peak.f \
-  --Mdir "$out/obj" -o tb_peak -j 2 >"$out/build.log" 2>&1 || {
+  --Mdir "$out/obj" -o tb_peak $jobs >"$out/build.log" 2>&1 || {
   tail -30 "$out/build.log" >&2
   exit 1
 }

@@ -81,8 +81,15 @@ make synth      # synthesis of both builds at 450 MHz (not in CI); make synth-un
 ```
 
 CI runs `bash .ci/run`, which installs NumPy and SciPy when they are missing
-and runs `make ci` (lint, elab, formal, mutants, test and coverage). The tools
-used for each step and their versions are listed in `tools/README.rst`.
+and runs `make ci` (lint, elab, formal, mutants, test and coverage). Every
+test, proof task and planted fault is a make job of its own, so `make ci`,
+`make test`, `make formal` and `make mutants` run them side by side within
+one budget of `nproc` jobs (`JOBS=N` or `make -jN` sets another), and the
+simulator's compiles and the equivalence proofs take their jobs from the same
+budget. The longest runs start first. Each step writes its log under `build/`
+(`build/logs/test` for the tests), and `make ci` closes with one line per
+check and the report of any check that failed. The tools used for each step
+and their versions are listed in `tools/README.rst`.
 
 ## Measured results
 
