@@ -37,13 +37,15 @@ CHECKS := lint elab formal mutants test coverage
 .PHONY: ci-runs test-runs formal-runs mutant-runs $(TEST_RUNS) $(FORMAL_RUNS) $(MUTANT_RUNS) \
 	$(TESTBENCHES) $(addprefix check/,$(CHECKS)) $(addprefix report/,$(CHECKS))
 
-# the measurement runs take longest and start first, the short checks fill the gaps
-ci-runs: $(MEASURE_RUNS) $(TESTBENCHES) $(FORMAL_RUNS) $(MUTANT_RUNS) $(TOP_RUNS) $(TEST_RUNS) \
-	check/lint check/elab check/coverage
+# the testbenches of the top-level tests are built first with the whole budget, because most
+# tests wait for them, then the measurement runs start, and the short steps fill the gaps
+ci-runs: $(MEASURE_RUNS) $(FORMAL_RUNS) $(MUTANT_RUNS) $(TOP_RUNS) $(TEST_RUNS) check/lint check/elab \
+	check/coverage
 
 # each check's report goes to its own file, and a failing one is shown in full at the end
 ci:
 	@rm -rf $(LOGS) $(BUILD)/formal/*.result $(BUILD)/mutants/*.verdict
+	+@$(MAKE) --no-print-directory -k -Otarget $(TESTBENCHES) || true
 	+@$(MAKE) --no-print-directory -k -Otarget ci-runs || true
 	@status=0; \
 	for check in $(CHECKS); do \
@@ -82,6 +84,7 @@ lint-slang:
 
 test:
 	@rm -rf $(LOGS)/test
+	+@$(MAKE) --no-print-directory -k -Otarget $(TESTBENCHES) || true
 	+@$(MAKE) --no-print-directory -k -Otarget test-runs || true
 	@bash dv/regress.sh report
 
@@ -90,7 +93,8 @@ test-runs: $(TEST_RUNS)
 $(TEST_RUNS): test/%:
 	+@bash dv/regress.sh run $*
 
-# each top-level test waits for the testbench of its build, with or without coverage
+# each top-level test waits for the testbench of its build, with or without coverage, so that a
+# failed build is retried once and not by every test
 $(filter %-small,$(TOP_RUNS)): testbench/cov-small
 $(filter %-large,$(TOP_RUNS)): testbench/cov-large
 $(filter %-small,$(MEASURE_RUNS)): testbench/plain-small

@@ -22,8 +22,13 @@ run() {
   log="$out/${name}_${task}.log"
   mkdir -p "$out"
   rm -rf "$out/${name}_${task}" "$out/${name}_${task}.result"
-  # each task keeps its own status database, because the tasks of one file run at once
-  timeout "$limit" sby -f -d "$out/${name}_$task" "$name.sby" "$task" > "$log" 2>&1
+  # each task keeps its own status database, because the tasks of one file run at once.
+  # the limit counts processor seconds, so that a loaded machine does not fail a proof, and
+  # the clock stops a task that hangs without using the processor
+  (
+    ulimit -t "$limit"
+    timeout $((limit * 4)) sby -f -d "$out/${name}_$task" "$name.sby" "$task"
+  ) > "$log" 2>&1
   done_line=$(grep -o 'DONE ([A-Z]*, rc=[0-9]*' "$log" | tail -n 1)
   status=$(echo "$done_line" | sed -n 's/DONE (\([A-Z]*\),.*/\1/p')
   code=$(echo "$done_line" | sed -n 's/.*rc=//p')
