@@ -14,6 +14,7 @@ from concurrent.futures import ThreadPoolExecutor
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+NOTE = "# deliberate test bugs: each row is applied to a copy of the RTL by mutants.py, never to the product\n"
 
 UNITS = ["jobs", "axi", "e2e", "cond", "cov", "qr", "cb", "match", "peak", "safety", "alive"]
 
@@ -64,11 +65,17 @@ def candidate_lines(path):
 def draw(args):
     if os.path.exists(TABLE) and not args.add:
         sys.exit("mutants.tsv exists: rows are only added (--add)")
-    rows = []
-    if os.path.exists(TABLE):
-        with open(TABLE) as handle:
-            rows = list(csv.DictReader(handle, delimiter="\t"))
+    rows = read_table() if os.path.exists(TABLE) else []
+
+    # a row's line may have moved since its draw, so its present line is taken as well
     taken = {(row["file"], row["line"]) for row in rows}
+    for row in rows:
+        path = os.path.join(ROOT, row["file"])
+        if os.path.exists(path):
+            with open(path) as handle:
+                index = find_line(row, handle.read().split("\n"))
+            if index is not None:
+                taken.add((row["file"], str(index + 1)))
     pools = {"control": [], "other": []}
     if args.files:
         sources = [(FILE_UNITS.get(path, path.split("/")[1]), path) for path in args.files]
@@ -76,12 +83,11 @@ def draw(args):
         sources = [(unit, os.path.join("rtl", unit, name)) for unit in UNITS
                    for name in sorted(os.listdir(os.path.join(ROOT, "rtl", unit)))]
     for unit, path in sources:
-        if True:
-            for number, text, old, new in candidate_lines(os.path.join(ROOT, path)):
-                if (path, str(number)) in taken:
-                    continue
-                kind = "control" if CONTROL.search(text) else "other"
-                pools[kind].append("\t".join([unit, kind, path, str(number), old, new]))
+        for number, text, old, new in candidate_lines(os.path.join(ROOT, path)):
+            if (path, str(number)) in taken:
+                continue
+            kind = "control" if CONTROL.search(text) else "other"
+            pools[kind].append("\t".join([unit, kind, path, str(number), old, new]))
     drawn = []
     for kind in args.kinds:
         seed = f"{args.seed}-{kind}"
@@ -98,6 +104,7 @@ def draw(args):
                      "test": default_test(unit)})
         next_id += 1
     with open(TABLE, "w", newline="") as handle:
+        handle.write(NOTE)
         writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
@@ -142,7 +149,7 @@ def apply_row(row, tree):
 
 def read_table():
     with open(TABLE) as handle:
-        return list(csv.DictReader(handle, delimiter="\t"))
+        return list(csv.DictReader((line for line in handle if not line.startswith("#")), delimiter="\t"))
 
 
 def read_waivers():
