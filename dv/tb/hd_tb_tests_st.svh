@@ -62,6 +62,17 @@ task automatic stop_traffic();
 endtask
 
 // codebook backdoor
+`ifdef HD_NETLIST
+// the netlist has no memory hierarchy to reach, so every test that flips or reads stored bits fails
+function automatic void cb_flip(int bank, int address, int index);
+  fail($sformatf("no backdoor into the netlist for bank %0d", bank));
+endfunction
+
+function automatic logic [511:0] cb_peek(int bank, int address);
+  fail($sformatf("no backdoor into the netlist for bank %0d", bank));
+  return '0;
+endfunction
+`else
 function automatic void cb_flip(int bank, int address, int index);
   case (bank)
     0: dut.u_cb.g_bank[0].u_ram.flip_bit(address, index);
@@ -79,6 +90,7 @@ function automatic logic [511:0] cb_peek(int bank, int address);
   endcase
   return word;
 endfunction
+`endif
 
 // data bits of a bank word as loaded, plain or with codewords reversed
 function automatic logic [511:0] cb_expected_data(int address, bit mirrored);
@@ -565,7 +577,6 @@ task automatic test_selftest();
   // one pass per expiry while every ring runs
   begin
     longint unsigned start;
-    int unsigned runs_before = selftest.runs();
     int unsigned interval = 20_000;
     logic [31:0] pass;
     int unsigned expiries;
@@ -574,18 +585,19 @@ task automatic test_selftest();
     start = cycle;
     st_control(1);
     start_traffic(200);
+    // the window ends halfway between two expiries, so its register accesses cannot move the count
     repeat (10 * interval + interval / 2) @(posedge clk);
     st_control(0);
-    expiries = (cycle - start) / interval;
+    expiries = int'((cycle - start) / interval);
     stop_traffic();
     wait_quiet();
     st_wait_idle("interval runs");
     reg_read(RegStPass, pass);
-    $display("self-test: %0d passes for %0d expiries with the rings running", pass - runs_before,
+    $display("self-test: %0d passes for %0d expiries with the rings running", pass - selftest.pass,
              expiries);
-    if (pass - runs_before < expiries - 1 || pass - runs_before > expiries + 1)
-      fail($sformatf("%0d passes for %0d expiries", pass - runs_before, expiries));
-    selftest.pass = pass;
+    if (pass - selftest.pass != expiries)
+      fail($sformatf("%0d passes for %0d expiries", pass - selftest.pass, expiries));
+    selftest.pass += expiries;
     st_check_counts("interval runs");
     st_check_reaction(StPass, 1, "interval runs");
     check_rings_done();
@@ -778,17 +790,16 @@ task automatic test_selftest();
     reg_write(RegStInterval, interval);
     start = cycle;
     st_control(1);
-    repeat (20_000) @(posedge clk);
+    repeat (40 * interval + interval / 2) @(posedge clk);
     st_control(0);
-    expiries = (cycle - start) / interval;
+    expiries = int'((cycle - start) / interval);
     st_wait_idle("overrun");
     reg_read(RegStOverrun, overrun);
     reg_read(RegStPass, pass);
     $display("self-test: %0d expiries, %0d passes, %0d overruns", expiries, pass - selftest.pass,
              overrun - selftest.overrun);
     if (overrun == selftest.overrun) fail("no overrun counted");
-    if (pass - selftest.pass + overrun - selftest.overrun < expiries - 1 ||
-        pass - selftest.pass + overrun - selftest.overrun > expiries + 1) begin
+    if (pass - selftest.pass + overrun - selftest.overrun != expiries) begin
       fail($sformatf(
            "%0d passes and %0d overruns for %0d expiries",
            pass - selftest.pass,
