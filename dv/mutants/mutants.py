@@ -19,7 +19,8 @@ NOTE = "# deliberate test bugs: each row is applied to a copy of the RTL by muta
 UNITS = ["jobs", "axi", "e2e", "cond", "cov", "qr", "cb", "match", "peak", "safety", "alive"]
 
 # shared cells that belong to one unit's draw
-FILE_UNITS = {"rtl/common/hd_secded_enc.sv": "cb", "rtl/common/hd_secded_dec.sv": "cb"}
+FILE_UNITS = {"rtl/common/hd_secded_enc.sv": "cb", "rtl/common/hd_secded_dec.sv": "cb",
+              "rtl/common/hd_cordic_stage.sv": "qr", "rtl/common/hd_divider.sv": "peak"}
 
 # fixed operator list, tried in this order on a drawn line
 OPERATORS = [
