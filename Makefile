@@ -94,7 +94,7 @@ test:
 test-runs: $(TEST_RUNS)
 
 $(TEST_RUNS): test/%:
-	+@bash dv/regress.sh run $*
+	@bash dv/regress.sh run $*
 
 # each top-level test waits for the testbench of its build, with or without coverage, so that a
 # failed build is retried once and not by every test
@@ -104,10 +104,10 @@ $(filter %-small,$(MEASURE_RUNS)): testbench/plain-small
 $(filter %-large,$(MEASURE_RUNS)): testbench/plain-large
 
 testbench/plain-small testbench/plain-large: testbench/plain-%:
-	+@BUILD_ONLY=1 bash dv/run.sh build $*
+	@BUILD_ONLY=1 bash dv/run.sh build $*
 
 testbench/cov-small testbench/cov-large: testbench/cov-%:
-	+@BUILD_ONLY=1 COVERAGE=1 bash dv/run.sh build $*
+	@BUILD_ONLY=1 COVERAGE=1 bash dv/run.sh build $*
 
 elab: elab-large elab-small
 
@@ -122,7 +122,7 @@ mutants:
 mutant-runs: $(MUTANT_RUNS)
 
 $(MUTANT_RUNS): mutant/%:
-	+@python3 dv/mutants/mutants.py run --jobs 1 $*
+	@python3 dv/mutants/mutants.py run --jobs 1 $*
 
 formal:
 	@rm -f $(BUILD)/formal/*.result
