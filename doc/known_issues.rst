@@ -95,7 +95,13 @@ Weaknesses
        engine reset. Verilator passes the same test. The unit testbenches run
        in the team simulator by hand only.
    * - Planted faults
-     - Row M22 is waived with its reason in ``dv/mutants/waived.tsv``. The
+     - Rows M39 (``e1_valid_q`` set on a clear in ``hd_qr_proc``) and M41
+       (``acc_q`` set in reset in ``hd_jobs_regs``) survive their unit tests
+       (``make mutants``), so ``make mutants`` fails. unit-qr does not check
+       the processors after a clear, and unit-jobs does not check PREADY in
+       the cycles after reset. Each needs a new test, or for M39 a proof that
+       it is equivalent.
+       Row M22 is waived with its reason in ``dv/mutants/waived.tsv``. The
        equivalence proof of M07 in the large build did not finish within an
        hour and only the small-build proof runs in CI.
    * - Formal proofs

@@ -111,7 +111,7 @@ targets are those of the requirements.
 | Line and branch coverage of the RTL, top-level tests | 90% each | 97.9% lines, 94.7% branches | 98.0% lines, 95.2% branches | `make coverage` |
 | Cover points of the test plan hit | all | 41 of 41 in each build | | `make coverage` |
 | Formal proofs (small build) | all pass | 21 of 21 proof tasks, and the wrap witness fails as it must | | `make formal` |
-| Planted faults | all caught, at most 2 waived | 29 killed, 4 proved equivalent, 1 waived (34 rows) | | `make mutants` |
+| Planted faults | all caught, at most 2 waived | 33 killed, 4 proved equivalent, 1 waived, 2 surviving (38 rows, missed) | | `make mutants` |
 | Setup slack at 450 MHz with 150 ps held back for wires, synthesis estimate | 0 or more | -10 (missed) | -105 (missed; `hd_qr` alone -32, `make synth-unit`) | `make synth` |
 
 The accuracy targets are missed, and `accuracy` fails on both builds. The
