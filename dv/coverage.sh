@@ -59,7 +59,8 @@ for build in small large; do
       echo "$build $test: measurement test, run without coverage"
     elif ! fresh "$data"; then
       fail "$build $test: no coverage data (crash or build error, see $out/${test}_verilator_1.log)"
-    elif grep -q '^TEST PASSED' "$out/${test}_verilator_1.log" 2> /dev/null; then
+    elif grep -q '^TEST PASSED' "$out/${test}_verilator_1.log" 2> /dev/null &&
+      ! grep -q 'Assertion failed' "$out/${test}_verilator_1.log"; then
       used+=("$data")
     elif echo "$known" | grep -qx "$test-$build"; then
       echo "$build $test: failed, a known issue, left out"

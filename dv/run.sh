@@ -140,7 +140,8 @@ else
 fi
 
 grep -E "^(ERROR|note|accuracy|throughput|latency|TEST)" "$log" | tail -30 || true
-if [ "$status" -ne 0 ] || ! grep -q "^TEST PASSED" "$log"; then
+# a failed design assertion fails the test, even where the simulator goes on after it
+if [ "$status" -ne 0 ] || ! grep -q "^TEST PASSED" "$log" || grep -q "Assertion failed" "$log"; then
   echo "FAIL $test_name $build ($log)"
   exit 1
 fi

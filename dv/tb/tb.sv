@@ -32,7 +32,10 @@ module tb;
 
   // clock, reset and cycle count
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // a falling edge before the first clock edge, so the reset acts asynchronously from the start
+  initial #1 rst_n = 1'b0;
   longint unsigned cycle = 0;
   longint unsigned timeout_cycles = 2_000_000;
 
