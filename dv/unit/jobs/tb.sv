@@ -747,8 +747,16 @@ module tb;
       done_events[r] = 0;
       ring_size_log2[r] = 4;
     end
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+
+    // a read whose setup phase is the first cycle after reset ends
+    fork
+      begin
+        @(posedge clk);
+        rst_n <= 1'b1;
+      end
+    join_none
+    rd_check(RegBuild2, {8'(Cfg.MaxVirt), 8'(Cfg.MaxSnap), 16'(Cfg.BankCodewords)});
     repeat (3) @(posedge clk);
 
     // reset values and access rules
