@@ -13,7 +13,7 @@ include tools/tools.mk
 GATE_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v))
 
 .PHONY: all ci lint lint-verilator lint-slang test elab model mutants formal coverage accuracy \
-	accuracy-small accuracy-large clean
+	accuracy-small accuracy-large throughput throughput-small throughput-large clean
 
 all: ci
 
@@ -134,13 +134,18 @@ formal-runs: $(FORMAL_RUNS)
 $(FORMAL_RUNS): formal/%:
 	@bash formal/run.sh run $*
 
-# the accuracy runs alone at any seed (make -k accuracy SEED=2)
+# the accuracy and throughput runs alone at any seed (make -k accuracy SEED=2)
 SEED ?= 1
 
 accuracy: accuracy-small accuracy-large
 
 accuracy-small accuracy-large:
 	SEED=$(SEED) bash dv/run.sh accuracy $(@:accuracy-%=%)
+
+throughput: throughput-small throughput-large
+
+throughput-small throughput-large:
+	SEED=$(SEED) bash dv/run.sh throughput $(@:throughput-%=%)
 
 coverage:
 	bash dv/coverage.sh
