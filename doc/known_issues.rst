@@ -29,54 +29,26 @@ Missed targets
 
    * - Target
      - Best figure and reason
-   * - Accuracy, peak indices in 99% of qualifying scenes
-     - 972 of 1,028 qualifying scenes (94.6%) in the small build and 662 of 704
-       (94.0%) in the large build at seed 1, and 97.2% and 94.5% at seed 2
-       (``make test``, tests ``accuracy-small`` and ``accuracy-large``). Two attempts were made. The first
-       rounded every requantization in hd_cov, hd_qr, hd_match and hd_peak,
-       ran the QR array at 20 micro-rotations with ten fraction bits and a
-       24-bit gain constant, and took it off its global stall. The second made
-       the floating-point model zero the Q^H row of a column below RANK_FLOOR,
-       as the specification orders, instead of leaving the column out of the
-       QR, and set RANK_FLOOR from the rounding residue of a dependent column
-       (0x20). The miss classes of the numeric section of the
-       microarchitecture (``dv/scripts/hd_classify.py``) show that the rest
-       comes from the 20-bit words of the basis and of the QR array. A column
-       with r_kk near the floor keeps six or seven significant bits, so the
-       scores near a peak move by tenths of a percent, while two codewords at
-       a peak often differ by less. The stage error budget
-       (``dv/scripts/hd_errbudget.py``) expects basis and QR words four bits
-       wider, with 28 micro-rotations, to leave 0.2% (small) and 0.6% (large)
-       misses. The requirements fix the CORDIC word at 20 bits, so this is not
-       done. A floor of 0x400 would also meet the target, but the floor is set
-       from its own purpose and never from an accuracy result.
    * - Accuracy, offsets within 0.05 grid step
-     - 2,818 of 3,026 matched peaks (93.1%) in the small build and 2,656 of
-       2,769 (95.9%) in the large build at seed 1, and 93.9% and 95.6% at
-       seed 2, same runs. The causes are those of the index misses.
-   * - Timing with room for wires
-     - ``make synth-unit UNIT=hd_qr`` misses 450 MHz by 32 ps with 150 ps of
-       the period held back for wires and clock skew (``syn/hd_doa.sdc``), so
-       it has 118 ps of that room. Two attempts were made (the global stall
-       is gone, and the half-turn stage of the Givens pipelines was dropped).
-       The critical path is one CORDIC micro-rotation, its direction select
-       and a 32-bit add. With the same room (``make synth``) the large build
-       whole misses by 105 ps on that path, and the small build whole misses
-       by 10 ps on the first adder stage after the multipliers of hd_match.
-       Every other unit meets it.
-
-Features not built
-------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Feature
-     - State
-   * - Layout
-     - ``make pnr`` (place and route at both corners, equivalence of the
-       routed netlists, gate-level simulation from X) has not been run.
+     - 3,069 of 3,070 matched peaks in the small build and 2,789 of 2,791 in
+       the large build at seed 1 (``make test``, tests ``accuracy-small`` and
+       ``accuracy-large``), and 3,097 of 3,100 and 2,728 of 2,729 at seed 2
+       (``make -k accuracy SEED=2``). The peak-index target is met in all four
+       runs. The widening of the basis and QR words to 24 bits was the attempt
+       made for this target, and it took the offset misses from about 200 per
+       run to one to three. The emulation of ``dv/scripts/hd_fixed.py``
+       reproduces each remaining miss, and every one is a peak whose
+       interpolated offset moves past 0.05 step at a matching index, on a peak
+       so flat that a score error of a few parts per million moves the vertex
+       of the parabola that far. No second attempt was made in this release.
+   * - Layout of the large build, unit by unit
+     - hd_match and hd_cov were not laid out on the current RTL, and hd_qr was
+       laid out before its micro-rotation adders moved into the shared adder
+       cell (the same arithmetic in a submodule), so the large build has no
+       complete layout sign-off (``make pnr``). Every top that was laid out
+       passed (``syn/README.rst``). The two units are of the size of hd_qr,
+       whose layout and equivalence proof took about 75 minutes on four cores
+       of a shared machine.
 
 Weaknesses
 ----------
@@ -115,14 +87,15 @@ Weaknesses
        two wraps of one ring of two entries at a time (30 cycles), and all
        four rings for 20 cycles. An unbounded proof did not converge.
    * - Timing
-     - Synthesis figures are estimates before layout. Hold is not timed. The
-       unit figures with 150 ps held back are 0 to 17 ps for hd_jobs, hd_e2e,
-       hd_cov, hd_peak, hd_cond, hd_axi, hd_match and hd_alive, so layout may
-       still miss in those units. Synthesis gives the same result for the same
-       RTL, but its estimate moves by tens of picoseconds with changes
-       elsewhere in the design. Registering the alive inputs moved the small
-       build from +33 to -10 ps and the large build from -92 to -105 ps, on
-       paths in hd_match and hd_qr that the change does not touch.
+     - Synthesis figures are estimates before layout. With 150 ps held back
+       for wires, the whole builds meet 450 MHz by 36 ps (small) and 5 ps
+       (large), hd_qr alone by 5 ps and hd_cov by 2 ps (``make synth``,
+       ``make synth-unit``). Synthesis trades spare time for area, so these
+       say that the clock is met and little about margin, and its estimate
+       moves by tens of picoseconds with changes elsewhere in the design.
+       The adders on the latest paths (micro-rotations, the complex sums,
+       lane tree and accumulators of hd_match) are built from a split adder
+       cell because a plain sum of that width became one ripple chain.
    * - hd_e2e verdict
      - The verdict comes 7 cycles after an object's last beat, against 5 in the
        architecture's budget, because it waits for the object's landing words.
@@ -136,9 +109,19 @@ Weaknesses
        stray but still delivered to its object, which then fails its checks.
        A stray B response on a ring whose oldest write has already completed
        its last W beat cannot be told from the real response and is taken as
-       it. Stray beats are also reported during an engine-reset drain and in
-       the safe state.
+       it. If the real response then fails, that record is missing from its
+       slot, and the host's scan finds it, because the slot fails its CRC or
+       counter check. Stray beats are also reported during an engine-reset
+       drain and in the safe state.
    * - Throughput margin
-     - The small build's throughput has little margin. An intermediate
-       version of the QR array gave 256.11 to 256.16 cycles per record at
-       seeds 1 to 3, and the current one gives 256.000 at seed 1.
+     - The match engine is busy every cycle at the target sizes, so both
+       builds run exactly at their targets with no margin: 256.000 (small)
+       and 512.000 (large) cycles per record at seeds 1 to 3 (``make test``,
+       test ``throughput``, and ``dv/run.sh`` at seeds 2 and 3). Any stall
+       of the match engine shows directly in the rate.
+   * - Random test
+     - ``random`` accepts either outcome where a counter fault hides behind
+       another fault of the same object, and where the resync source meets
+       a skip count already at its limit. It injects no ECC bit flips, runs
+       no self-test and never lets record-write retries run out, and it
+       checks angles only of jobs whose scene has a model expectation.
