@@ -18,11 +18,12 @@ set_thread_count 2
 set_memory_limit $memory_bits
 read_sdc $sdc
 
+# stages are the equivalence checker's hints
+set options [list -stages $out_dir/stages]
 if {[info exists ::env(SYNTH_OPTIONS)]} {
-  synthesize {*}$::env(SYNTH_OPTIONS)
-} else {
-  synthesize
+  lappend options {*}$::env(SYNTH_OPTIONS)
 }
+synthesize {*}$options
 
 # reports
 report_results
