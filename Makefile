@@ -8,6 +8,7 @@ LINT_CFG := rtl/lint.vlt
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 .PHONY: all ci lint lint-verilator lint-slang test elab model mutants formal coverage accuracy \
 	accuracy-small accuracy-large clean

@@ -1,0 +1,32 @@
+# layout of one top of either build, named by DESIGN_NAME
+PNR_HOME := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM = asap7
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export SDC_FILE = $(PNR_HOME)/hd_doa_pnr.sdc
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+
+# memory macros of the RAM wrapper
+PNR_MACROS = fakeram7_128x64 fakeram7_256x256 fakeram_256x128 fakeram_256x64 \
+	fakeram7_256x32 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(LIB_DIR)/$(macro).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# floorplan and placement
+export CORE_UTILIZATION = 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY_LB_ADDON = 0.15
+
+# the stock flow repairs hold before detailed routing only, so it aims above zero
+export HOLD_SLACK_MARGIN = 15
+
+# per-corner slack and routing figures after the final report
+export POST_FINAL_REPORT_TCL = $(PNR_HOME)/signoff.tcl
