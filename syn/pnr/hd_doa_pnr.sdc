@@ -6,8 +6,11 @@ set output_delay_max [expr {0.2 * $clock_period}]
 set output_delay_min 0
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
-# jitter only, because the flow propagates the clock through the built tree
-set_clock_uncertainty 40 [get_clocks clk]
+# jitter only, because the flow propagates the clock through the built tree.
+# jitter moves the capturing edge of the next cycle but not the launching edge
+# of a hold check, so hold has none.
+set_clock_uncertainty -setup 40 [get_clocks clk]
+set_clock_uncertainty -hold 0 [get_clocks clk]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
 
