@@ -37,7 +37,14 @@
 #define HD_ST_SKIP            0x090u
 #define HD_ST_OVERRUN         0x094u
 
-#define HD_ID_VALUE           0x48440100u
+#define HD_ID_BLOCK_CODE      0x4844u
+#define HD_VERSION_MAJOR      1u
+#define HD_VERSION_MINOR      0u
+#define HD_ID_VALUE \
+  ((HD_ID_BLOCK_CODE << 16) | (HD_VERSION_MAJOR << 8) | HD_VERSION_MINOR)
+#define HD_ID_BLOCK(id)       (((id) >> 16) & 0xFFFFu)
+#define HD_ID_MAJOR(id)       (((id) >> 8) & 0xFFu)
+#define HD_ID_MINOR(id)       ((id) & 0xFFu)
 
 #define HD_CTRL_ENABLE        (1u << 0)
 #define HD_CTRL_ENG_RESET     (1u << 1)
@@ -45,6 +52,11 @@
 #define HD_STATUS_SAFE        (1u << 1)
 #define HD_STATUS_RESET_BUSY  (1u << 2)
 #define HD_STATUS_IDLE        (1u << 3)
+#define HD_CREDIT_VALUE(credit, delay) (((credit) & 0xFu) | (((delay) & 0xFFFFu) << 16))
+#define HD_CREDIT_RESET_LARGE 4u
+#define HD_CREDIT_RESET_SMALL 5u
+#define HD_RANK_FLOOR_MASK    0x00FFFFFFu
+#define HD_RANK_FLOOR_RESET   0x10u
 #define HD_CB_CMD_START       (1u << 31)
 #define HD_CB_CMD_BUSY        (1u << 30)
 
