@@ -8,6 +8,7 @@ LINT_CFG := rtl/lint.vlt
 
 include tools/synth.mk
 include tools/tools.mk
+include tools/pnr.mk
 
 # cell models for the gate-level test (make gate)
 GATE_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v))
