@@ -37,18 +37,23 @@ Missed targets
        runs. The widening of the basis and QR words to 24 bits was the attempt
        made for this target, and it took the offset misses from about 200 per
        run to one to three. The emulation of ``dv/scripts/hd_fixed.py``
-       reproduces each remaining miss, and every one is a peak whose
-       interpolated offset moves past 0.05 step at a matching index, on a peak
-       so flat that a score error of a few parts per million moves the vertex
-       of the parabola that far. No second attempt was made in this release.
-   * - Layout of the large build, unit by unit
-     - hd_match and hd_cov were not laid out on the current RTL, and hd_qr was
-       laid out before its micro-rotation adders moved into the shared adder
-       cell (the same arithmetic in a submodule), so the large build has no
-       complete layout sign-off (``make pnr``). Every top that was laid out
-       passed (``syn/README.rst``). The two units are of the size of hd_qr,
-       whose layout and equivalence proof took about 75 minutes on four cores
-       of a shared machine.
+       reproduces each remaining miss, and every one is an interpolated
+       offset past 0.05 step at a matching peak index (class (d) of the
+       numeric precision section of the microarchitecture). No second attempt
+       was made in this release.
+   * - Layout sign-off (``make pnr``)
+     - Nine of the eleven units of the large build passed (every net routed,
+       no DRC, no negative setup or hold slack at WC and BC, routed netlist
+       proved equal to the RTL), and so did the layout of the small build
+       whole, but the equivalence proof of the small build had not ended after
+       an hour. hd_match and hd_cov were not laid out with the 24-bit QR word,
+       so the large build has no complete sign-off. The two units are of the
+       size of hd_qr, whose layout took about 50 minutes of flow time on four
+       cores of a shared machine. The layouts of hd_qr and of the small build
+       come from the RTL before the micro-rotation adders and the sums of
+       hd_match moved into the shared adder cell ``hd_add_split``, which
+       computes the same sums in a different structure, so their figures are
+       of that RTL (``syn/README.rst``).
 
 Weaknesses
 ----------
