@@ -252,6 +252,8 @@ task automatic reorder_jobs(int ring, int object);
   expect_pair(marks, $sformatf("%s reordered", object == 1 ? "descriptor" : "snapshot"));
   submit_scene(ring);
   submit_scene(ring);
+  // both objects fail, and the second can be read well after the first raised the pair
+  wait_records();
 endtask
 
 task automatic corrupt_codebook(corrupt_e kind);
