@@ -79,6 +79,8 @@ make test-4state # the top-level tests in the team simulator from a random start
 make gate       # frame on the small build's netlist, four-state from X, outputs known after reset (not in CI)
 make model      # Rumur models of the read path and the checker pipeline (not in CI)
 make synth      # synthesis of both builds at 450 MHz (not in CI); make synth-unit UNIT=name for one unit
+make pnr        # layout of the small build whole and the large build unit by unit, with equivalence (not in CI); PNR_TOP=name for one
+make throughput SEED=2 # the throughput measurement of both builds at another seed
 ```
 
 CI runs `bash .ci/run`, which installs NumPy and SciPy when they are missing
@@ -87,7 +89,8 @@ test, proof task and planted fault is a make job of its own, so `make ci`,
 `make test`, `make formal` and `make mutants` run them side by side within
 one budget of `nproc` jobs (`JOBS=N` or `make -jN` sets another), and the
 simulator's compiles and the equivalence proofs take their jobs from the same
-budget. The longest runs start first. Each step writes its log under `build/`
+budget. The longest runs start first. The last full run of `.ci/run` took 34
+minutes on eight cores. Each step writes its log under `build/`
 (`build/logs/test` for the tests), and `make ci` closes with one line per
 check and the report of any check that failed. The tools used for each step
 and their versions are listed in `tools/README.rst`.
