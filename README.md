@@ -90,7 +90,8 @@ test, proof task and planted fault is a make job of its own, so `make ci`,
 one budget of `nproc` jobs (`JOBS=N` or `make -jN` sets another), and the
 simulator's compiles and the equivalence proofs take their jobs from the same
 budget. The longest runs start first. The last full run of `.ci/run` took 34
-minutes on eight cores. Each step writes its log under `build/`
+minutes on eight cores (it failed on the `e2e` race and the planted-fault
+rows that the shared adder cell changed, both mended after it). Each step writes its log under `build/`
 (`build/logs/test` for the tests), and `make ci` closes with one line per
 check and the report of any check that failed. The tools used for each step
 and their versions are listed in `tools/README.rst`.
