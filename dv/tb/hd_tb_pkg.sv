@@ -516,9 +516,7 @@ package hd_tb_pkg;
       int count = data[25];
       int rank = data[24];
       logic [7:0] status = data[23];
-      logic [7:0] edge_mask = data[27];
       int seen_index[4];
-      logic [31:0] seen_score[4];
       int seen_offset[4];
       bit matched = 1;
 
@@ -530,37 +528,11 @@ package hd_tb_pkg;
         if (status[0] !== (scene.rank < scene.num_basis))
           fail($sformatf("%s: low-rank flag", where));
       end
-      if (status[0] !== (rank < scene.num_basis))
-        fail($sformatf("%s: low-rank flag against rank", where));
-      if (rank == 0 && count != 0) fail($sformatf("%s: peaks at rank 0", where));
-      if (count > scene.num_angles) fail($sformatf("%s: %0d peaks", where, count));
-
+      check_shape(data, scene.num_basis, scene.num_angles, scene.cw_count, where);
       for (int p = 0; p < 4; p++) begin
         seen_index[p]  = int'(get_le(data, 32 + 8 * p, 2));
         seen_offset[p] = int'($signed(16'(get_le(data, 34 + 8 * p, 2))));
-        seen_score[p]  = get_le(data, 36 + 8 * p, 4);
-        if (p >= count) begin
-          if (seen_index[p] != 0 || seen_offset[p] != 0 || seen_score[p] != 0 || edge_mask[p]) begin
-            fail($sformatf("%s: peak entry %0d beyond the count is not zero", where, p));
-          end
-          continue;
-        end
-        if (seen_index[p] >= scene.cw_count)
-          fail($sformatf("%s: peak index %0d", where, seen_index[p]));
-        if (edge_mask[p] !== (seen_index[p] == 0 || seen_index[p] == scene.cw_count - 1)) begin
-          fail($sformatf("%s: edge flag of peak %0d", where, p));
-        end
-        if (edge_mask[p] && seen_offset[p] != 0) fail($sformatf("%s: offset at the edge", where));
-        if (seen_offset[p] > 16384 || seen_offset[p] < -16384)
-          fail($sformatf("%s: offset beyond 0.5", where));
-        if (p > 0 && (seen_score[p] > seen_score[p-1] ||
-                      (seen_score[p] == seen_score[p-1] && seen_index[p] < seen_index[p-1]))) begin
-          fail($sformatf("%s: peaks out of order", where));
-        end
       end
-      for (int p = count; p < 4; p++)
-      if (edge_mask[p]) fail($sformatf("%s: stray edge bit", where));
-      if (edge_mask[7:4] != 0) fail($sformatf("%s: edge mask bits 7:4", where));
 
       // accuracy figures over scenes that qualify by the model
       if (!scene.qualifies) return;
