@@ -3,7 +3,6 @@
 SYNTH_TOOL = gatesyn
 SYNTH_DIR = $(BUILD)/syn
 SYNTH_SDC = syn/hd_doa.sdc
-FLOW_HOME ?= /opt/orfs/flow
 SYNTH_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_MEMORY_BITS ?= 4096
 SYNTH_UNITS = hd_match hd_peak hd_qr hd_cov hd_cond hd_cb hd_e2e hd_axi hd_jobs hd_safety hd_alive
@@ -18,7 +17,9 @@ synth: $(SMALL_TOP).synth $(LARGE_TOP).synth
 
 synth-unit: $(addsuffix .synth,$(UNIT))
 
+# the libraries come from the flow's ASAP7 platform, so FLOW_HOME must name the flow
 %.synth:
+	@[ -d "$(SYNTH_LIB_DIR)" ] || { echo "FLOW_HOME does not hold the ASAP7 libraries: '$(FLOW_HOME)'"; exit 1; }
 	@mkdir -p $(SYNTH_DIR)/$*
 	@echo "synthesis of $*"
 	@$(SYNTH_TOOL) tools/synth.tcl $* $(SYNTH_DIR)/$* $(SYNTH_LIB_DIR) $(SYNTH_SDC) $(SYNTH_MEMORY_BITS) \

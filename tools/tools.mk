@@ -11,7 +11,7 @@ ELAB_FATAL = SV-276
 
 .PHONY: elab-large elab-small test-4state gate
 
-# top-level tests in the team simulator, four-state, outside CI
+# top-level tests in the team simulator, two-state from a random start, outside CI
 test-4state:
 	for entry in $$(grep -v '^#' dv/tests.txt | tr ' ' ':'); do \
 	  bash dv/run.sh $${entry%%:*} $${entry##*:} poppy || status=1; done; exit $${status:-0}
