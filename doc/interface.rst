@@ -68,7 +68,9 @@ in the large build and the 128-bit variants in the small build. The engine
 uses INCR bursts of full-width beats (``size`` equal to the bus width), at
 most 16 beats, never crossing a 4 KB boundary, with ``lock``, ``cache``,
 ``prot`` and ``qos`` zero and every write strobe set. It has at most 16 read
-bursts outstanding and holds ``r_ready`` high. The fault pair reads 2'b01 when
+bursts outstanding and holds ``r_ready`` high. It accepts R beats of
+different IDs interleaved in any order, and B responses of different IDs in any
+order. The fault pair reads 2'b01 when
 idle and 2'b10 on a fault. The two other codes never appear, and a safety
 manager must treat them as a fault.
 
@@ -122,15 +124,15 @@ Byte     Size    Field           Meaning
 Snapshot block
 ~~~~~~~~~~~~~~
 
-The payload holds V x L samples, 4 bytes each, snapshot-major: sample
-(l, v) is at payload byte ``4 * (l * V + v)``. A sample is the real part in
-bits 15:0 and the imaginary part in bits 31:16, both signed. The expected
-payload length is ``4 * V * L``.
+The payload holds V x L samples of 4 bytes each in snapshot-major order, so
+sample (l, v) is at payload byte ``4 * (l * V + v)``. A sample is the real
+part in bits 15:0 and the imaginary part in bits 31:16, both signed. The
+expected payload length is ``4 * V * L``.
 
 Codebook load
 ~~~~~~~~~~~~~
 
-The payload holds a whole bank: codeword c, element n (n below the build's
+The payload holds a whole bank. Codeword c, element n (n below the build's
 maximum N) is at payload byte ``4 * (c * Nmax + n)``, in the sample format. The
 expected payload length is 16,384 bytes in the large build and 4,096 in the
 small build. A job with N below Nmax uses elements 0 to N - 1 of each
@@ -139,8 +141,9 @@ codeword.
 Record
 ~~~~~~
 
-A record is a 64-byte object: data ID from ``REC_DATA_ID``, counter from
-``REC_COUNTER``, length 48, flags with the ring number.
+A record is a 64-byte object. Its header takes the data ID from
+``REC_DATA_ID`` and the counter from ``REC_COUNTER``, with length 48 and the
+ring number in the flags.
 
 =======  ======  ==============  ============================================================
 Byte     Size    Field           Meaning
@@ -192,7 +195,7 @@ Code     Name                    Cause
 0x51     alive                   The ring was poisoned by an alive reaction
 =======  ======================  ===============================================================
 
-Every fault code poisons exactly its own job: the job's record carries the code
+Every fault code poisons only its own job. The job's record carries the code
 and no angles, and other jobs continue. When an object fails several checks,
 the code names the first in the order AXI error, CRC, data ID, length, counter.
 
@@ -425,15 +428,26 @@ ring that is full or waiting never blocks another. A pending self-test that is
 a candidate (see self-test below) wins over every ring. Otherwise the highest
 PRIORITY wins, and rings of equal priority take turns in round-robin order.
 
-A descriptor that passed its checks is then validated. The first failing rule
-gives the fault code: alive poisoning of the ring (0x51), a field outside the
-build (0x35: N from 1 to Nmax, Kb from 1 to Kb max, K from 1 to K max, L from
-1 to L max, V from 1 to V max, S at least 1, cw_count from 1 to the codewords
-per bank, bank below the bank count), Kb above N (0x31), V x L above the
-staging slot capacity (0x32), L x S above 256 (0x33), S above V - N + 1
-(0x34), a snapshot address that is not bus-aligned (0x36), a bank that is not
-VALID (0x41). A job rejected for its configuration (0x3x) also raises the
-configuration reject source.
+A descriptor that passed its checks is then validated. The rules are applied
+in the order of the table, and the first that fails gives the fault code.
+
+=====  ==========================================================================
+Code   Rule that fails
+=====  ==========================================================================
+0x51   The ring is poisoned by an alive reaction
+0x35   A field lies outside the build. N must be 1 to Nmax, Kb 1 to Kb max, K 1 to
+       K max, L 1 to L max, V 1 to V max, S at least 1, cw_count 1 to the
+       codewords per bank, and the bank below the bank count
+0x31   Kb is above N
+0x32   V x L is above the staging slot capacity
+0x33   L x S is above 256
+0x34   S is above V - N + 1
+0x36   The snapshot address is not bus-aligned
+0x41   The bank is not VALID
+=====  ==========================================================================
+
+A job rejected for its configuration (0x3x) also raises the configuration
+reject source.
 
 Admission credit
 ~~~~~~~~~~~~~~~~
@@ -644,7 +658,7 @@ Register writes during operation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A register write never corrupts the block. A write that would change state
-that a running job or transfer depends on is refused: it changes nothing,
+that a running job or transfer depends on is refused. It changes nothing,
 completes with ``pslverr``, sets its PROG_ERROR bit and raises the programming
 error source. Every other write takes effect as listed.
 
@@ -705,11 +719,12 @@ identity. Column k is kept when r_kk is at least RANK_FLOOR
 exists for an exactly rank-deficient B (a zero channel, identical channels, an
 all-zero block), where the array leaves only rounding residue in r_kk. The
 largest residue seen on an exactly dependent column in the QR unit test's rank
-cases of both builds is 8, and the reset value 0x10 is twice that, rounded up
-to a power of two. The rank is
-the number of columns with r_kk at least RANK_FLOOR and at least RANK_FRAC
-times the largest r_jj. The record's low-rank flag is set when the rank is
-below Kb, and a job of rank zero reports no peaks.
+cases of both builds is 8 (``make test``, tests ``unit-qr-small`` and
+``unit-qr-large``, which check the array against its model bit for bit), and
+the reset value 0x10 is twice that. The rank is the number of columns with
+r_kk at least RANK_FLOOR and at least RANK_FRAC times the largest r_jj. The
+record's low-rank flag is set when the rank is below Kb, and a job of rank
+zero reports no peaks.
 
 Scores. Codeword c is scored by the squared norm of Q^H a over the kept rows.
 The score is a 32-bit unsigned integer that saturates, close to
@@ -724,8 +739,9 @@ neighbour outside the scored range counts as lower. A plateau is reported at
 its centre, the lower middle for an even width. The K largest peaks are kept,
 the lower index winning a tie. A single-point peak gets the offset
 ``d = (s[i-1] - s[i+1]) / (2 (s[i-1] - 2 s[i] + s[i+1]))`` clamped to plus or
-minus 0.5, with its magnitude truncated to the 2^-15 step. A plateau gets offset 0 for an odd width and +0.5 for an even
-width. A peak reported at codeword 0 or ``cw_count - 1`` gets offset 0 and its
+minus 0.5. Its magnitude is truncated to the 2^-16 step and then rounded to
+the 2^-15 step, a half rounding up. A plateau gets offset 0 for an odd width
+and +0.5 for an even width. A peak reported at codeword 0 or ``cw_count - 1`` gets offset 0 and its
 edge flag.
 
 Safety
@@ -809,11 +825,13 @@ The engine reset is started by CTRL.ENG_RESET and needs no help from the
 fabric. It stops admission and new requests, completes every open W burst,
 takes the R and B beats of every outstanding transaction, and then clears the
 pipeline, the stream state (reference, skip count), ring positions (DESC_CONS,
-CPL_PROD, prefetched descriptors), ring ENABLE and STOPPED bits, queued
-codebook loads, a BUSY self-test and the safe state. Every other register
-keeps its value, and VALID banks stay VALID. The APB port stays usable throughout. STATUS.IN_SERVICE
-is low from the write until the engine is back in service, and an APB access in
-the first cycle after that completes normally.
+CPL_PROD, prefetched descriptors), ring ENABLE and STOPPED bits, record retries
+that have not been issued, codebook loads that have not committed, a BUSY
+self-test and the safe state. The bank of a dropped load is INVALID. Every
+other register keeps its value, and VALID banks stay VALID. The APB port stays
+usable throughout. STATUS.IN_SERVICE is low from the write until the engine is
+back in service, and an APB access in the first cycle after that completes
+normally.
 
 Recovery
 ~~~~~~~~
@@ -850,6 +868,9 @@ directed test of the hd_e2e unit testbench.
 Contention
 ----------
 
+Where two requests meet on one register, bank, ring or stream, the outcome is
+the one in the table.
+
 ================================================  ====================================================================
 Requests that meet                                Outcome
 ================================================  ====================================================================
@@ -868,6 +889,9 @@ Setup register write and an expiry                The write takes effect and the
 CANCEL and an expiry in one cycle                 The pending self-test is withdrawn and the expiry makes a new one pending
 Record retry and later records of the ring        Later records may be written first. CPL_PROD waits for the retried one
 Engine reset and a record write in flight         The write completes on the bus. Its ring position is cleared
+Engine reset and a record waiting for its retry   The retry is dropped, and the host's scan finds the slot as the failed write left it
+Engine reset and a codebook load                  A load that has not committed when the engine reset ends is dropped, also one started during it, and its bank is INVALID
+DESC_CONS write during an engine reset            Taken by the usual rule, then cleared with the other ring positions when the engine reset ends
 RESYNC and an object of that stream in flight     An object whose header was checked before the RESYNC keeps that result. RESYNC wins over a table write in the same cycle
 Two rings of equal priority                       Round-robin, starting after the ring admitted last
 ================================================  ====================================================================
