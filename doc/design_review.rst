@@ -4,9 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second time from the plan and the
 requirements alone. Every case of the second review held for the plan and was
-fixed in the specification and the design before its test was run. Each finding below was worked as a concrete case. The
-last column names the test or run that covers it, and says so plainly where
-none exists yet.
+fixed in the specification and the design before its test was run. Each
+finding below was worked as a concrete case. The last column names the test
+of ``make test`` or the run that covers it.
 
 First review
 ------------
@@ -78,8 +78,9 @@ First review
      - medium
      - The self-test waits for a VALID bank with no load queued, a load waits
        for a self-test in flight, and a poisoned self-test counts as skipped.
-     - ``selftest`` (the timer expiring during a reload of the self-test's
-       bank: no mismatch, the self-test stays pending, the rings run on)
+     - ``selftest`` (the timer expires during a reload of the self-test's
+       bank, and there is no mismatch, the self-test stays pending and the
+       rings run on)
    * - DR8
      - A plateau of width 3 or 4 gave 0/0 at its centre and the divider
        returned +0.5.
@@ -150,7 +151,9 @@ Second review
      - medium
      - Watchdogs are held cleared in the safe state, and the own counter keeps
        counting there.
-     - ``safe`` (jobs held in the safe state with a 2,000-cycle watchdog bound: no watchdog, own counter at its period for 10,000 cycles)
+     - ``safe`` (jobs held in the safe state with a 2,000-cycle watchdog
+       bound, with no watchdog firing and the own counter at its period for
+       10,000 cycles)
    * - R4
      - A candidate that could not be admitted (a self-test waiting for an
        INVALID bank, a ring whose completion ring was full) blocked every
