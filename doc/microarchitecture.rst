@@ -110,8 +110,8 @@ CRC and hands the 64-byte record to hd_axi as one 512-bit word, byte 0 in bits
 7:0. hd_axi writes it with AXI ID equal to the ring, keeps it until its B
 response is OKAY, and retries it up to ``retry_limit_i`` times on SLVERR or
 DECERR. Records of one ring are issued in order, but a retry may follow later
-records of that ring. Each record ends in one ``wr_done_o``: ``ok`` set on
-OKAY, clear when its retries ran out. hd_jobs advances the completion index in
+records of that ring. Each record ends in one ``wr_done_o``, with ``ok`` set
+on OKAY and clear when its retries ran out. hd_jobs advances the completion index in
 order over OKAY records only, and stops the ring when a record fails.
 
 Codebook (hd_jobs, hd_cb, hd_match)
@@ -255,13 +255,15 @@ rounding to nearest takes a half upward throughout.
        the 15-bit offset.
 
 ``dv/scripts/hd_fixed.py`` emulates these steps bit for bit, and any stage can
-run in floating point instead. Its QR gave the same r_kk and Q^H as the
-model of the QR unit test on 400 random and scene bases of both builds. At
-seeds 1 and 2 it reproduces every index and offset miss of the accuracy runs
-of both builds, and the self-test signature of both builds. ``dv/run.sh`` writes that signature for the tests
-``selftest`` and ``throughput_st`` from the scene placed as the self-test
-object, and the testbench requires ST_LAST_SIG to equal it before it programs
-ST_EXP_SIG.
+run in floating point instead. ``dv/run.sh`` computes the self-test signature
+with it for the tests ``selftest`` and ``throughput_st`` of ``make test``, from
+the scene placed as the self-test object, and the testbench requires
+ST_LAST_SIG to equal it before it programs ST_EXP_SIG. Its QR gives the same
+r_kk and Q^H as the model of the QR unit test on the 298 fault-free bases of
+that test's seed-1 cases of both builds, and at seeds 1 and 2 it reproduces
+every index and offset miss of the accuracy runs of both builds. No make
+target repeats these two comparisons. They were run by hand, the second with
+the classifier below.
 
 Word length
 ~~~~~~~~~~~
@@ -335,8 +337,8 @@ The score error is the error of the rise and fall of each model peak (its
 score minus that of a neighbour) in parts per million of the peak score. A
 scale common to all scores moves no peak, so it is not counted. Misses are
 counted against the model peaks of the scene file, as the accuracy test
-counts them, at RANK_FLOOR 0x10. The figures of this and the previous
-subsection come from::
+counts them, at RANK_FLOOR 0x10. No make target produces the figures of this
+and the previous subsection. They come from these commands, run by hand::
 
    python3 dv/scripts/hd_scene.py --build small --jobs 2000 --seed 1 \
        --out build/num/scenes_small_1.txt
@@ -389,7 +391,8 @@ Large  1     697 of 698 (99.9%)            2,789 of 2,791 (99.93%)
 Large  2     680 of 683 (99.6%)            2,728 of 2,729 (99.96%)
 =====  ====  ============================  ============================
 
-Every miss of these runs is assigned to one class by::
+Every miss of these runs is assigned to one class by this command, run by
+hand and not by a make target::
 
    python3 dv/scripts/hd_classify.py \
        --log build/verif/small/accuracy_verilator_1.log \
