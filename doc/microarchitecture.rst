@@ -111,8 +111,8 @@ CRC and hands the 64-byte record to hd_axi as one 512-bit word, byte 0 in bits
 response is OKAY, and retries it up to ``retry_limit_i`` times on SLVERR or
 DECERR. Records of one ring are issued in order, but a retry may follow later
 records of that ring. Each record ends in one ``wr_done_o``, with ``ok`` set
-on OKAY and clear when its retries ran out. hd_jobs advances the completion index in
-order over OKAY records only, and stops the ring when a record fails.
+on OKAY and clear when its retries ran out. hd_jobs advances the completion
+index in order over OKAY records only, and stops the ring when a record fails.
 
 Codebook (hd_jobs, hd_cb, hd_match)
 -----------------------------------
@@ -201,8 +201,8 @@ of a unit row at the interface specification's ``|u^H a|^2 / 4`` for any
 
 hd_peak reports up to ``num_angles`` peaks ordered by score, highest first,
 the lower index first on a tie. A job of rank zero reports none. The offset
-magnitude is rounded to Q0.15 from a 16-bit quotient, and the offset is positive when ``s[i+1]`` is
-larger than ``s[i-1]``.
+magnitude is rounded to Q0.15 from a 16-bit quotient, and the offset is
+positive when ``s[i+1]`` is larger than ``s[i-1]``.
 
 Safety interfaces
 -----------------
