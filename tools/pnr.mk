@@ -13,6 +13,7 @@ pnr: $(addsuffix .pnr,$(PNR_TOP))
 
 # the flow reads its own variables, so the ones of this make stay out of its environment
 %.pnr: %.synth
+	@[ -n "$(PNR_TOOL)" ] || { echo "laypnr is not on PATH, and the flow must not fall back to openroad"; exit 1; }
 	@rm -rf $(PNR_DIR)/$*/logs $(PNR_DIR)/$*/objects $(PNR_DIR)/$*/reports $(PNR_DIR)/$*/results
 	@mkdir -p $(PNR_DIR)/$*
 	@echo "layout of $*"
