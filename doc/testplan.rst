@@ -118,7 +118,7 @@ Tests
 -----
 
 The status columns give the result at seed 1 in Verilator (V) and in the team
-simulator (S), on the RTL of the current landing. "S not run" marks a test
+simulator (S), on the current RTL. "S not run" marks a test
 that is new or changed since its last run in the team simulator.
 
 
@@ -285,8 +285,9 @@ Test           Small           Large           Result
 =============  ==============  ==============  ==========================================================
 reload         V pass          V pass          Passes since the RTL clears the low-rank status bit
                                                of a record with a fault code (it was set for 0x42)
-selftest       V pass          V pass          Signature 5645D409 (small) and 5E987624 (large)
-throughput_st  V pass          V pass          256.0822 and 512.5431 cycles per record with the
+selftest       V pass          V pass          Signature CDE9FDD6 (small) and 5D5A4B31 (large),
+                                               from the emulation
+throughput_st  V pass          V pass          256.0818 and 512.5436 cycles per record with the
                                                self-test on, against limits of 258.56 and 517.12.
                                                One (small) and two (large) self-tests passed
 =============  ==============  ==============  ==========================================================
@@ -385,16 +386,15 @@ Results
 Figure                                   Small           Large           Target
 =======================================  ==============  ==============  ========
 Cycles per record, Verilator             256.000         512.000         256, 512
-Worst latency, last snapshot beat to     1,320           2,662           3,000
+Worst latency, last snapshot beat to     1,569           2,658           3,000
 record write (cycles), Verilator
-Qualifying scenes with the model's       972 of 1,028    662 of 704      99%
-indices                                  (94.6%)         (94.0%)
-Matched offsets within 0.05 grid step    2,818 of 3,026  2,656 of 2,769  all
-                                         (93.1%)         (95.9%)
+Qualifying scenes with the model's       1,020 of 1,025  697 of 698      99%
+indices                                  (99.5%)         (99.9%)
+Matched offsets within 0.05 grid step    3,069 of 3,070  2,789 of 2,791  all
 =======================================  ==============  ==============  ========
 
 The figures are from seed 1 with 2,000 jobs or scenes, in Verilator, on the
-current RTL. The latency target applies to the large build only.
+current RTL (``make test``, tests ``throughput`` and ``accuracy``). The latency target applies to the large build only.
 
 The rate is the slope of a least-squares fit of record completion times
 against record number, over every record after the first four. The random
@@ -576,12 +576,14 @@ Label                        Event                                              
 
 ``cp_fault_42`` needs an uncorrectable codebook word, which ``reload`` makes,
 and the three self-test points need ``selftest``. Both tests joined
-``dv/tests.txt`` after the coverage run above, so these four points were not
-hit in it and have not been counted since.
+``dv/tests.txt`` after the coverage run that filled the last column, so their
+rows name them from the tests' own checks. The last full ``make coverage`` run
+hit all 41 points in both builds.
 
 Known failures
 --------------
 
-The accuracy run misses both of its targets on both builds (see Results).
+The accuracy run misses its offset target on both builds (see Results). The
+index target is met.
 
 Failing tests stay in and are listed in ``known_issues.rst``.
