@@ -193,6 +193,7 @@ module hd_tb_axi_mem #(
     if (ax.addr % Bytes != 0) fail($sformatf("%s address %010x unaligned", channel, ax.addr));
     if ((ax.addr >> 12) != (last >> 12))
       fail($sformatf("%s burst at %010x crosses 4 KB", channel, ax.addr));
+    if ($isunknown(ax)) fail($sformatf("%s with unknown fields %p", channel, ax));
     if (ax.lock || ax.cache != 0 || ax.prot != 0 || ax.qos != 0)
       fail($sformatf("%s attributes", channel));
   endfunction
@@ -210,7 +211,6 @@ module hd_tb_axi_mem #(
       if (req_i.ar_valid && rsp_o.ar_ready) begin
         automatic read_t read;
         check_ax(req_i.ar, "AR");
-        if ($isunknown(req_i.ar)) fail($sformatf("AR with unknown fields %p", req_i.ar));
         read.id = req_i.ar.id;
         read.addr = req_i.ar.addr;
         read.beats = req_i.ar.len + 1;
@@ -313,6 +313,8 @@ module hd_tb_axi_mem #(
       rsp_o.aw_ready <= chance(aw_ready_percent);
 
       if (req_i.w_valid && rsp_o.w_ready) begin
+        if ($isunknown({req_i.w_data, req_i.w_strb, req_i.w_last}))
+          fail($sformatf("W beat with unknown data or strobes %h", req_i.w_data));
         if (!(&req_i.w_strb)) fail("write strobes not all set");
         burst_data.push_back(req_i.w_data);
         if (req_i.w_last) begin

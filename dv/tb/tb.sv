@@ -200,6 +200,7 @@ module tb;
   bit check_outputs = 1;
 
   logic [20:0] control_outputs;
+  logic apb_read_done;
   int unsigned reset_ends_checked = 0;
 
   assign control_outputs = {
@@ -218,6 +219,8 @@ module tb;
     axi_req.b_ready
   };
 
+  assign apb_read_done = apb_req.psel && apb_req.penable && !apb_req.pwrite && apb_rsp.pready === 1'b1;
+
   always @(posedge clk) begin
     reset_age <= rst_n ? reset_age + 1 : 0;
 
@@ -228,6 +231,11 @@ module tb;
              "unknown control output %b, %0d cycles after reset", control_outputs, reset_age));
       end
       if (reset_age == 0) reset_ends_checked++;
+    end
+
+    // read data of every completed read
+    if (rst_n && check_outputs && apb_read_done && $isunknown(apb_rsp.prdata)) begin
+      fail($sformatf("unknown read data %h from %03x", apb_rsp.prdata, apb_req.paddr));
     end
 
     if (rst_n && reset_age > 4 && check_outputs) begin
