@@ -409,22 +409,29 @@ Team simulator
 ``make test-4state`` runs every test of ``dv/tests.txt`` in the team
 simulator. It starts the design in two states from a random state, so it runs
 the testbench and the design's assertions under a second scheduler but shows
-no unknown value inside the design. On the RTL with the 24-bit QR words every
-test passes on both builds at seed 1, except ``accuracy``, which misses its
-targets as in Verilator. The measurement tests took the following times.
+no unknown value inside the design. The same tests also run from X by hand,
+with the team simulator's netlist command (see ``tools/``) given to
+``dv/run.sh`` and ``NETLIST`` unset, which is the same command without the
+random start.
 
-=================  =======  =======
-Test               Small    Large
-=================  =======  =======
-``throughput``     33 s     155 s
-``throughput_st``  43 s     79 s
-``accuracy``       30 s     99 s
-=================  =======  =======
+On the RTL in which the micro-rotations and the sums of hd_match use the
+shared adder cell, every test passes on both builds at seed 1 in both modes,
+except ``accuracy``, which misses its offset target exactly as in Verilator
+(one offset in the small build, two in the large). No unknown value reached a
+control output or an accepted beat. The measurement tests took the following
+times (``make test-4state`` and the runs from X).
 
-The whole run took 14 minutes on a shared machine.
+=================  =============  =============  =============  =============
+Test               Small, random  Large, random  Small, from X  Large, from X
+=================  =============  =============  =============  =============
+``throughput``     33 s           262 s          89 s           208 s
+``throughput_st``  94 s           287 s          95 s           260 s
+``accuracy``       45 s           267 s          58 s           231 s
+=================  =============  =============  =============  =============
 
-Every test of ``dv/tests.txt`` was also run by hand with the design starting
-from X (the same command without the random start), with the same results.
+The tests of one mode take about 28 minutes (random start) and 34 minutes
+(from X) one after the other on a shared machine, and about 20 minutes in two
+parallel loops.
 
 An assertion whose consequent reads state that the engine reset clears
 carries ``!clear_i`` in its antecedent. ``disable iff`` reads the current
@@ -470,6 +477,12 @@ checked, and a test in which no reset ended under the check fails. With the
 netlist's ``rst_ni`` held at X through the first reset, the check failed at
 the first edge after the release, as it must.
 
+The payload of every accepted beat must be known as well. A test fails on an
+unknown field of an AR or AW request, on an unknown data, strobe or last bit
+of a W beat, and on unknown ``prdata`` when an APB read completes. Each of
+these three checks failed ``frame`` when one bit of the signal was forced to X
+after reset.
+
 The netlist mode leaves out what needs the design's hierarchy:
 
 * the design's own assertions, which synthesis removes,
@@ -478,18 +491,23 @@ The netlist mode leaves out what needs the design's hierarchy:
 * the codebook backdoor (``flip_bit`` and ``peek``), so ``reload`` and
   ``selftest`` fail in this mode.
 
-The netlist of the RTL with the 24-bit QR words and the shared adder cell
-(419,460 cells, 77,677 registers) passed both runs at seed 1.
+The netlist of the RTL in which the micro-rotations and the sums of hd_match
+use the shared adder cell (421,687 cells, 77,677 registers) passed every run
+below at seed 1. Its synthesis took 11 min 27 s.
 
 =======  ==============================================  =============
 Test     Result                                          Run time
 =======  ==============================================  =============
-frame    Pass, 16 records, 1 reset end checked           2 min 7 s
-reset    Pass, 60 records, 6 reset ends checked          3 min 31 s
+frame    Pass, 16 records, 1 reset end checked           1 min 20 s
+smoke    Pass, 1 record, 2 reset ends checked            1 min 11 s
+reset    Pass, 60 records, 6 reset ends checked          3 min 18 s
+e2e      Pass, 73 records, 1 reset end checked           4 min 23 s
+alive    Pass, 9 records, 1 reset end checked            2 min 3 s
+safe     Pass, 16 records, 2 reset ends checked          5 min 35 s
 =======  ==============================================  =============
 
-``make gate`` runs ``frame``. ``reset`` was run on the netlist by hand with
-``NETLIST`` and ``CELL_MODELS`` set as the target sets them.
+``make gate`` runs ``frame``. The other tests were run on the netlist by hand
+with ``NETLIST`` and ``CELL_MODELS`` set as the target sets them.
 
 Coverage
 --------
