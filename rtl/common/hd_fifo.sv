@@ -82,6 +82,16 @@ module hd_fifo #(
 
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q == CountW'(Depth) |-> !push);
+
+  // the count is the pointer distance, and equal pointers mean empty or full
+  logic [PtrW:0] distance;
+
+  assign distance = (wr_ptr_q >= rd_ptr_q) ? (PtrW + 1)'(wr_ptr_q) - (PtrW + 1)'(rd_ptr_q) :
+      (PtrW + 1)'(wr_ptr_q) + (PtrW + 1)'(Depth) - (PtrW + 1)'(rd_ptr_q);
+
+  a_count_pointers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (32'(count_q) == 32'(distance)) || ((count_q == CountW'(Depth)) && (distance == '0)));
 `endif
 
 endmodule

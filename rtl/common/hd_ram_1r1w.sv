@@ -113,4 +113,11 @@ module hd_ram_1r1w #(
   end
 `endif
 
+`ifndef SYNTHESIS
+  // The model reads before it writes, which the macros need not do, so no read may meet a write
+  // of its own word.
+  a_no_collision :
+  assert property (@(posedge clk_i) we_i && re_i |-> waddr_i != raddr_i);
+`endif
+
 endmodule
