@@ -722,8 +722,8 @@ largest residue seen on an exactly dependent column in the QR unit test's rank
 cases of both builds is 8 (``make test``, tests ``unit-qr-small`` and
 ``unit-qr-large``, which check the array against its model bit for bit), and
 the reset value 0x10 is twice that. The rank is the number of columns with
-r_kk at least RANK_FLOOR and at least RANK_FRAC times the largest r_jj. The
-record's low-rank flag is set when the rank is below Kb, and a job of rank
+r_kk at least RANK_FLOOR and at least ``(max_r * RANK_FRAC) >> 16``, where
+max_r is the largest r_jj and the product is truncated. The record's low-rank flag is set when the rank is below Kb, and a job of rank
 zero reports no peaks.
 
 Scores. Codeword c is scored by the squared norm of Q^H a over the kept rows.
