@@ -48,6 +48,17 @@ Every test has a cycle watchdog (``+TIMEOUT``), and every APB access fails the
 test when ``pready`` does not come within 20,000 cycles. A test passes only
 when it prints ``TEST PASSED`` and no check has failed.
 
+The unit testbenches in ``dv/unit`` are run by their own ``run.sh`` with the
+build as argument, and ``make test`` lists them as ``unit-NAME-BUILD``. Their
+scripts share the check of ``dv/sim_check.sh``. A unit run passes only when the
+simulator exits with status 0 within ``SIM_TIMEOUT`` seconds (1,800 by
+default), prints the pass line of its testbench and prints no error, fatal or
+assertion message. The log is searched as well as the status because the
+simulator carries on after a failed assertion when its error limit is raised.
+A model script that fails, or leaves its case file missing or empty, fails the
+run before the build. Every unit testbench fails when it made no check, and
+those that queue expected items fail when one is never seen.
+
 Models
 ------
 

@@ -15,6 +15,7 @@ esac
 
 mkdir -p "$out"
 cd "$root"
+source dv/sim_check.sh
 # under make -j the compile joins make's job budget
 jobs="-j 2"
 case ${MAKEFLAGS:-} in *jobserver-auth*) jobs= ;; esac
@@ -26,9 +27,9 @@ verilator --binary --timing --assert --x-assign unique --x-initial unique \
 
 for seed in $seeds; do
   echo "seed $seed"
-  "$out/tb" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 > "$out/run-$seed.log" 2>&1 || {
-    tail -40 "$out/run-$seed.log"; echo "FAIL $build seed $seed"; exit 1; }
-  grep -q "^PASS" "$out/run-$seed.log" || { tail -40 "$out/run-$seed.log"; echo "FAIL $build seed $seed"; exit 1; }
+  run_sim "$out/run-$seed.log" "^PASS after" \
+    "$out/tb" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 || {
+    echo "FAIL $build seed $seed"; exit 1; }
   grep -E "^(mixed|slow|one stream|stray|no retry|safe state|after drain|after reset|PASS)" "$out/run-$seed.log"
 done
 echo "PASS $build"

@@ -1,6 +1,7 @@
-#!/bin/sh
-# build and run the hd_e2e unit test for one build (large or small)
-set -e
+#!/usr/bin/env bash
+# usage: run.sh large|small
+set -euo pipefail
+
 build=${1:-large}
 case "$build" in
   large) define="" ;;
@@ -11,8 +12,11 @@ here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 out=${E2E_BUILD_DIR:-$root/build/e2e}/$build
 mkdir -p "$out"
+source "$root/dv/sim_check.sh"
 
+rm -f "$out/vectors.txt"
 python3 "$here/gen_objects.py" "$build" "$out/vectors.txt"
+need_file "$out/vectors.txt"
 
 # under make -j the compile joins make's job budget
 jobs="-j 2"
@@ -30,6 +34,5 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $define \
   "$root/rtl/e2e/hd_e2e.sv" \
   "$here/tb.sv" > "$out/build.log" 2>&1 || { cat "$out/build.log"; exit 1; }
 
-"$out/obj/tb" +vectors="$out/vectors.txt" +verilator+seed+1 > "$out/run.log" 2>&1 || status=$?
-tail -n 20 "$out/run.log"
-grep -q "^PASS" "$out/run.log" && [ -z "$status" ]
+run_sim "$out/run.log" "^PASS$" "$out/obj/tb" +vectors="$out/vectors.txt" +verilator+seed+1
+grep -E "^(e2e unit test|PASS)" "$out/run.log"

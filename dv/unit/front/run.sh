@@ -14,6 +14,7 @@ out=${BUILD_DIR:-$root/build/front/unit-$build}
 seeds=${SEEDS:-"1 2"}
 mkdir -p "$out"
 cd "$root"
+source dv/sim_check.sh
 
 common="rtl/pkg/hd_pkg.sv rtl/pkg/hd_reg_pkg.sv rtl/common/hd_fifo.sv rtl/common/hd_ram_sp.sv rtl/common/hd_ram_1r1w.sv rtl/common/hd_secded_enc.sv rtl/common/hd_secded_dec.sv"
 status=0
@@ -28,10 +29,9 @@ for unit in cond cov cb; do
     > "$out/build-$unit.log" 2>&1 || { tail -30 "$out/build-$unit.log" >&2; status=1; continue; }
   for seed in $seeds; do
     log=$out/run-$unit-$seed.log
-    if "$out/$unit/tb_$unit" +seed="$seed" +verilator+seed+"$seed" > "$log" 2>&1 && grep -q "^PASS" "$log"; then
+    if run_sim "$log" "^PASS tb_$unit: [1-9]" "$out/$unit/tb_$unit" +seed="$seed" +verilator+seed+"$seed"; then
       grep -E "^(PASS|rate)" "$log"
     else
-      tail -20 "$log"
       echo "FAIL tb_$unit $build seed $seed"
       status=1
     fi

@@ -16,6 +16,7 @@ esac
 
 mkdir -p "$out"
 cd "$root"
+source dv/sim_check.sh
 # under make -j the compile joins make's job budget
 jobs="-j 2"
 case ${MAKEFLAGS:-} in *jobserver-auth*) jobs= ;; esac
@@ -25,8 +26,7 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   -f dv/unit/jobs/files.f > "$out/build.log" 2>&1 || { tail -40 "$out/build.log"; exit 1; }
 
 for seed in $seeds; do
-  "$out/tb" +verilator+seed+"$seed" > "$out/run-$seed.log" 2>&1 || {
-    tail -40 "$out/run-$seed.log"; echo "FAIL $build seed $seed"; exit 1; }
-  grep -q "^PASS" "$out/run-$seed.log" || { tail -40 "$out/run-$seed.log"; echo "FAIL $build seed $seed"; exit 1; }
+  run_sim "$out/run-$seed.log" "^PASS jobs" "$out/tb" +verilator+seed+"$seed" || {
+    echo "FAIL $build seed $seed"; exit 1; }
 done
 echo "PASS $build"

@@ -15,8 +15,12 @@ root=$(cd "$(dirname "$0")/../../.." && pwd)
 out=${BUILD_DIR:-$root/build/dv/match_$build}
 mkdir -p "$out"
 cd "$root"
+source dv/sim_check.sh
 
+rm -f "$out/jobs.txt" "$out/codebook.hex"
 python3 dv/unit/match/match_model.py "$build" "$out" --seed "$seed"
+need_file "$out/jobs.txt"
+need_file "$out/codebook.hex"
 
 # under make -j the compile joins make's job budget
 jobs="-j 2"
@@ -30,6 +34,6 @@ for latency in $latencies; do
     tail -30 "$out/build_$latency.log" >&2
     exit 1
   }
-  "$out/obj_$latency/tb_match" +cases="$out" +seed="$seed" | tee "$out/sim_$latency.log"
-  grep -q "tb_match: PASS" "$out/sim_$latency.log"
+  run_sim "$out/sim_$latency.log" "^tb_match: PASS$" "$out/obj_$latency/tb_match" +cases="$out" +seed="$seed"
+  cat "$out/sim_$latency.log"
 done

@@ -14,8 +14,11 @@ root=$(cd "$(dirname "$0")/../../.." && pwd)
 out=${BUILD_DIR:-$root/build/dv/qr_$build}
 mkdir -p "$out"
 cd "$root"
+source dv/sim_check.sh
 
+rm -f "$out/cases.txt"
 python3 dv/unit/qr/qr_model.py "$build" "$out/cases.txt" --seed "$seed"
+need_file "$out/cases.txt"
 
 # under make -j the compile joins make's job budget
 jobs="-j 2"
@@ -28,5 +31,5 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   exit 1
 }
 
-"$out/obj/tb_qr" +cases="$out/cases.txt" +seed="$seed" | tee "$out/sim.log"
-grep -q "tb_qr: PASS" "$out/sim.log"
+run_sim "$out/sim.log" "^tb_qr: PASS$" "$out/obj/tb_qr" +cases="$out/cases.txt" +seed="$seed"
+cat "$out/sim.log"

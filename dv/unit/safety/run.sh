@@ -14,6 +14,7 @@ esac
 
 out="$root/build/safety/unit-$build"
 mkdir -p "$out"
+source "$root/dv/sim_check.sh"
 
 verilator --binary --timing --assert \
   --top-module tb --Mdir "$out" -o tb_safety \
@@ -31,4 +32,5 @@ verilator --binary --timing --assert \
   exit 1
 }
 
-"$out/tb_safety" +seed="$seed"
+run_sim "$out/run.log" "^PASS: [1-9][0-9]* checks" "$out/tb_safety" +seed="$seed"
+grep -E "^(test|PASS)" "$out/run.log"
