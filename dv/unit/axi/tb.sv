@@ -891,6 +891,7 @@ module tb;
       fail($sformatf("at most %0d reads open", max_reads_open));
     if (max_writes_open != 4) fail($sformatf("at most %0d writes open", max_writes_open));
     if (interleaved == 0) fail("no interleaved R beats seen");
+    if (beats_checked == 0 || recs_ok == 0) fail("no beat or record checked");
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("%0d reads and %0d writes open at most, %0d interleaved beats", max_reads_open,
              max_writes_open, interleaved);

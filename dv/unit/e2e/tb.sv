@@ -245,6 +245,13 @@ module tb;
     return record_in_q.size() == 0 && record_out_q.size() == 0;
   endfunction
 
+  function automatic void fields(int parsed, int expected, string code);
+    if (parsed != expected) begin
+      $error("vector %s: %0d of %0d fields read", code, parsed, expected);
+      errors++;
+    end
+  endfunction
+
   task automatic next_cycle();
     @(negedge clk);
     beat_valid = 1'b0;
@@ -316,17 +323,17 @@ module tb;
     ) == 1) begin
       case (code)
         "S": begin
-          void'($fscanf(fd, "%d %h %d %d", stream, data_id, value, first));
+          fields($fscanf(fd, "%d %h %d %d", stream, data_id, value, first), 4, code);
           stream_cfg[stream].data_id = data_id;
           stream_cfg[stream].window  = 8'(value);
           stream_cfg[stream].cnt_en  = first[0];
         end
         "L": begin
-          void'($fscanf(fd, "%d", value));
+          fields($fscanf(fd, "%d", value), 1, code);
           skip_limit = 8'(value);
         end
         "R": begin
-          void'($fscanf(fd, "%d", stream));
+          fields($fscanf(fd, "%d", stream), 1, code);
           next_cycle();
           stream_resync[stream] = 1'b1;
           next_cycle();
@@ -343,23 +350,23 @@ module tb;
           rst_n = 1'b1;
         end
         "I": begin
-          void'($fscanf(fd, "%d", value));
+          fields($fscanf(fd, "%d", value), 1, code);
           repeat (value) next_cycle();
         end
         "D": drain();
         "B": begin
-          void'($fscanf(
-              fd,
-              "%d %d %d %d %d %d %d %h",
-              stream,
-              land_idx,
-              exp_len,
-              skip_add,
-              first,
-              last,
-              err,
-              data
-          ));
+          fields($fscanf(
+                 fd,
+                 "%d %d %d %d %d %d %d %h",
+                 stream,
+                 land_idx,
+                 exp_len,
+                 skip_add,
+                 first,
+                 last,
+                 err,
+                 data
+                 ), 8, code);
           next_cycle();
           beat_valid = 1'b1;
           beat.tag.stream = StreamW'(stream);
@@ -373,27 +380,27 @@ module tb;
           last_beat_cycle[stream] = cycle;
         end
         "V": begin
-          void'($fscanf(fd, "%d %d %d", stream, land_idx, value));
+          fields($fscanf(fd, "%d %d %d", stream, land_idx, value), 3, code);
           exp_verdict.land = 2'(land_idx);
           exp_verdict.kind = 4'(value);
           verdict_q[stream].push_back(exp_verdict);
         end
         "W": begin
-          void'($fscanf(fd, "%d %d %d %h", stream, land_idx, addr, data));
+          fields($fscanf(fd, "%d %d %d %h", stream, land_idx, addr, data), 4, code);
           exp_word.land = 2'(land_idx);
           exp_word.addr = addr;
           exp_word.data = data;
           word_q[stream].push_back(exp_word);
         end
         "F": begin
-          void'($fscanf(
-              fd, "%d %d %d %d %d %d", flag[4], flag[3], flag[2], flag[1], flag[0], stream
-          ));
+          fields($fscanf(
+                 fd, "%d %d %d %d %d %d", flag[4], flag[3], flag[2], flag[1], flag[0], stream), 6,
+                 code);
           for (int k = 0; k < 5; k++) bits[k] = flag[k][0];
           fault_q[stream].push_back(bits);
         end
         "Q": begin
-          void'($fscanf(fd, "%d %h %d %d", stream, addr, value, first));
+          fields($fscanf(fd, "%d %h %d %d", stream, addr, value, first), 4, code);
           next_cycle();
           if (stream_sts[stream].ref_valid != first[0]
               || (first[0] && stream_sts[stream].ref_cnt != 16'(addr))
@@ -405,7 +412,7 @@ module tb;
           end
         end
         "C": begin
-          void'($fscanf(fd, "%d", land_idx));
+          fields($fscanf(fd, "%d", land_idx), 1, code);
           next_cycle();
           if (!slot_free[land_idx]) begin
             $error("slot %0d not free at claim", land_idx);
@@ -420,7 +427,7 @@ module tb;
           end
         end
         "G": begin
-          void'($fscanf(fd, "%d", land_idx));
+          fields($fscanf(fd, "%d", land_idx), 1, code);
           next_cycle();
           if (!slot_free[land_idx]) begin
             $error("slot %0d not free", land_idx);
@@ -428,7 +435,7 @@ module tb;
           end
         end
         "O": begin
-          void'($fscanf(fd, "%d %d %d", land_idx, first, value));
+          fields($fscanf(fd, "%d %d %d", land_idx, first, value), 3, code);
           next_cycle();
           if (slot_done[land_idx] != first[0] || slot_kind[land_idx] != hd_e2e_kind_e'(value)) begin
             $error("slot %0d done %0d kind %0d, expected %0d %0d", land_idx, slot_done[land_idx],
@@ -437,7 +444,7 @@ module tb;
           end
         end
         "K": begin
-          void'($fscanf(fd, "%d %d %h", land_idx, addr, data));
+          fields($fscanf(fd, "%d %d %h", land_idx, addr, data), 3, code);
           next_cycle();
           slot_rd_en   = 1'b1;
           slot_rd_idx  = SlotIdxW'(land_idx);
@@ -449,7 +456,7 @@ module tb;
           end
         end
         "E": begin
-          void'($fscanf(fd, "%d", land_idx));
+          fields($fscanf(fd, "%d", land_idx), 1, code);
           next_cycle();
           slot_release = 1'b1;
           slot_release_idx = SlotIdxW'(land_idx);
@@ -461,7 +468,7 @@ module tb;
         end
         "P": begin
           record_t item;
-          void'($fscanf(fd, "%h %h %h", cmd, record_in, record_out));
+          fields($fscanf(fd, "%h %h %h", cmd, record_in, record_out), 3, code);
           item.cmd  = hd_wr_cmd_t'(cmd[$bits(hd_wr_cmd_t)-1:0]);
           item.data = record_in;
           record_in_q.push_back(item);
@@ -477,6 +484,10 @@ module tb;
     end
     $fclose(fd);
 
+    if (!queues_empty()) begin
+      $error("expectations left after the last vector");
+      errors++;
+    end
     if (verdicts_seen == 0 || words_seen == 0 || faults_seen == 0 || records_seen == 0) begin
       $error("a monitor saw nothing: %0d verdicts %0d words %0d faults %0d records", verdicts_seen,
              words_seen, faults_seen, records_seen);

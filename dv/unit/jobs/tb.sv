@@ -1178,6 +1178,14 @@ module tb;
 
     repeat (20) @(posedge clk);
     check_pulses("end", 1, 1);
+    if (jobs_seen == 0) fail("no job checked");
+    for (int r = 0; r < NumRings; r++) begin
+      if (expect_job[r].size() != 0 || expect_snap[r].size() != 0) begin
+        fail($sformatf("ring %0d: %0d jobs and %0d snapshots expected but never seen", r,
+                       expect_job[r].size(), expect_snap[r].size()));
+      end
+    end
+    if (expect_st_job.size() != 0 || expect_st_snap.size() != 0) fail("self-test traffic missing");
     if (errors == 0) $display("PASS jobs");
     else $display("FAIL jobs with %0d errors", errors);
     $finish;

@@ -306,6 +306,7 @@ module tb_match;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     process::self().srandom(seed);
     load_cases(dir);
+    if (jobs.size() < 2) $fatal(1, "%0d jobs in %s/jobs.txt, at least 2 needed", jobs.size(), dir);
 
     // the injected uncorrectable word
     reads_before = 0;
@@ -387,6 +388,10 @@ module tb_match;
     repeat (30) @(negedge clk);
     $display("tb_match: read latency %0d, %0d jobs, %0d reads, %0d reads in the throughput phase",
              ReadLatency, jobs.size(), read_count, phase_reads);
+    if (active != null || expected.num() != 0) begin
+      $error("jobs expected but never scored");
+      errors++;
+    end
     if (errors != 0) $fatal(1, "tb_match: %0d errors", errors);
     $display("tb_match: PASS");
     $finish;

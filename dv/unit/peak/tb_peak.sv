@@ -324,6 +324,7 @@ module tb_peak;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     process::self().srandom(seed);
     load_cases(path);
+    if (jobs.size() < 4) $fatal(1, "%0d jobs in %s, at least 4 needed", jobs.size(), path);
 
     clear = 1'b0;
     div_in_valid = 1'b0;
@@ -400,7 +401,15 @@ module tb_peak;
       $error("latency above the budget of %0d cycles", LatencyBudget);
       errors++;
     end
-    if (errors != 0) $fatal(1, "tb_peak: %0d failing jobs", errors);
+    if (expected.num() != 0) begin
+      $error("%0d jobs expected but never answered", expected.num());
+      errors++;
+    end
+    if (divisions == 0) begin
+      $error("no division checked");
+      errors++;
+    end
+    if (errors != 0) $fatal(1, "tb_peak: %0d errors", errors);
     $display("tb_peak: PASS");
     $finish;
   end

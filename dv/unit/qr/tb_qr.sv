@@ -426,6 +426,11 @@ module tb_qr;
              cases.size(), checked_rows, held_cycles);
     $display("tb_qr: array latency %0d cycles from the first basis row to the last row of Q^H",
              worst_latency);
+    repeat (50) @(posedge clk);
+    if (checked_rows == 0 || beats.num() != 0) begin
+      $error("%0d rows checked, %0d beats left unchecked", checked_rows, beats.num());
+      errors++;
+    end
     if (worst_latency == 0) begin
       $error("no latency measured");
       errors++;

@@ -158,9 +158,11 @@ module tb;
   );
 
   int errors = 0;
+  int checks = 0;
   longint cycle = 0;
 
   function automatic void check(bit condition, string message);
+    checks++;
     if (!condition) begin
       errors++;
       $display("ERROR cycle %0d: %s", cycle, message);
@@ -1365,8 +1367,9 @@ module tb;
     test_mid_reset();
 
     tick(10);
+    if (checks == 0) $fatal(1, "FAIL: no checks made");
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
-    $display("PASS: %0d cycles", cycle);
+    $display("PASS: %0d checks, %0d cycles", checks, cycle);
     $finish;
   end
 
