@@ -74,10 +74,12 @@ module hd_axi_wr
   logic                           accept;
 
   // issue queues
+  logic                           fresh_in_ready;
   logic                           fresh_out_valid;
   logic                           fresh_out_ready;
   slot_idx_t                      fresh_out;
   logic                           retry_in_valid;
+  logic                           retry_in_ready;
   logic                           retry_out_valid;
   logic                           retry_out_ready;
   slot_idx_t                      retry_out;
@@ -116,6 +118,7 @@ module hd_axi_wr
 
   // B order per ring
   logic        [    NumRings-1:0] ring_in_valid;
+  logic        [    NumRings-1:0] ring_in_ready;
   logic        [    NumRings-1:0] ring_out_valid;
   logic        [    NumRings-1:0] ring_out_ready;
   slot_idx_t                      ring_out        [NumRings];
@@ -158,8 +161,8 @@ module hd_axi_wr
   assign rec_ready_o = issue_en && (|slot_free);
   assign accept = rec_valid_i && rec_ready_o;
 
-  // every queue holds at most one entry per slot, so it cannot overflow and its
-  // ready and fill level are not needed
+  // every queue holds at most one entry per slot, so it cannot overflow, and its
+  // ready is read only by the assertions below
   // verilator lint_off PINCONNECTEMPTY
 
   // new records in arrival order
@@ -171,7 +174,7 @@ module hd_axi_wr
       .rst_ni     (rst_ni),
       .clear_i    (clear_i || drain_i),
       .in_valid_i (accept),
-      .in_ready_o (),
+      .in_ready_o (fresh_in_ready),
       .in_data_i  (alloc_idx),
       .out_valid_o(fresh_out_valid),
       .out_ready_i(fresh_out_ready),
@@ -188,7 +191,7 @@ module hd_axi_wr
       .rst_ni     (rst_ni),
       .clear_i    (clear_i || drain_i),
       .in_valid_i (retry_in_valid),
-      .in_ready_o (),
+      .in_ready_o (retry_in_ready),
       .in_data_i  (b_slot),
       .out_valid_o(retry_out_valid),
       .out_ready_i(retry_out_ready),
@@ -345,7 +348,7 @@ module hd_axi_wr
         .rst_ni     (rst_ni),
         .clear_i    (clear_i),
         .in_valid_i (ring_in_valid[r]),
-        .in_ready_o (),
+        .in_ready_o (ring_in_ready[r]),
         .in_data_i  (issue_idx),
         .out_valid_o(ring_out_valid[r]),
         .out_ready_i(ring_out_ready[r]),
@@ -486,6 +489,15 @@ module hd_axi_wr
 
   a_w_queue_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> wq_in_ready);
+
+  a_fresh_queue_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> fresh_in_ready);
+
+  a_retry_queue_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retry_in_valid |-> retry_in_ready);
+
+  a_ring_queue_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ring_in_valid & ~ring_in_ready) == '0);
 `endif
 
 endmodule

@@ -36,6 +36,12 @@ module hd_ram_1r1w #(
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  a_waddr_range :
+  assert property (@(posedge clk_i) we_i |-> 32'(waddr_i) < Words);
+
+  a_raddr_range :
+  assert property (@(posedge clk_i) re_i |-> 32'(raddr_i) < Words);
+
 `else
   localparam int unsigned FlopMaxBits = 4096;
   localparam int unsigned Bits = Words * Width;

@@ -36,6 +36,9 @@ module hd_ram_sp #(
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  a_addr_range :
+  assert property (@(posedge clk_i) en_i |-> 32'(addr_i) < Words);
+
 `else
   localparam int unsigned FlopMaxBits = 4096;
   localparam int unsigned Bits = Words * Width;

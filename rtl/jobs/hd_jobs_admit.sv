@@ -429,6 +429,15 @@ module hd_jobs_admit
   a_one_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({grant, st_grant}));
 
+  a_snap_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    !clear_i && snap_valid_o && !snap_grant_i |=> snap_valid_o && $stable(
+      snap_cmd_o
+  ));
+
+  a_snap_grant_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) snap_grant_i |-> snap_valid_o);
+
   a_st_bank_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) st_grant && !st_poisoned |-> st_bank_ok);
 

@@ -96,6 +96,9 @@ module hd_jobs_cbload
 
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == CbIdle);
+
+  a_grant_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) cmd_grant_i |-> cmd_valid_o);
 `endif
 
 endmodule
