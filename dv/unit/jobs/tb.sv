@@ -941,6 +941,21 @@ module tb;
     wr(RegCbCmd, 32'h8000_0001);
     rd_check(RegCbCmd, 32'h4000_0001);
     wr(RegCbCmd, 32'h8000_0000, 1'b1);
+
+    // a write that leaves the START byte unwritten is no START, whatever that lane carries
+    begin
+      logic [31:0] unused;
+      logic err;
+      int unsigned pulses;
+      repeat (2) @(posedge clk);
+      pulses = prog_pulses;
+      apb_access(RegCbCmd, 1'b1, 32'h8000_0001, unused, err, 4'b0001);
+      if (err) fail("CB_CMD write of byte 0 during a load refused");
+      repeat (4) @(posedge clk);
+      if (prog_pulses != pulses)
+        fail("CB_CMD write of byte 0 during a load raised a programming error");
+      rd_check(RegCbCmd, 32'h4000_0001);
+    end
     wait (load_req_valid);
     repeat (5) @(posedge clk);
     load_req_ready <= 1'b1;
