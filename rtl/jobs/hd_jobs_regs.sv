@@ -444,7 +444,7 @@ module hd_jobs_regs
           (ring_offset inside {OffRingSize[5:0], OffDescCons[5:0], OffRecCounter[5:0]})) begin
         prog_refused[3'(ring)] = 1'b1;
       end
-      if ((acc_addr_q == RegCbCmd) && acc_wdata_q[31] && cb_busy_i) prog_refused[ProgCbCmd] = 1'b1;
+      if ((acc_addr_q == RegCbCmd) && wdata[31] && cb_busy_i) prog_refused[ProgCbCmd] = 1'b1;
       if ((target == TargetSafety) && st_refused) prog_refused[ProgSelfTest] = 1'b1;
       if ((target == TargetCal) && cal_refused) prog_refused[ProgCal] = 1'b1;
     end
