@@ -27,7 +27,9 @@ module hd_fv_jobs_check
   logic order_ok;
 
   assign rec_leave = rec_valid_o && rec_ready_i;
-  assign order_ok  = (rec_index >= rec_next_q[rec_ring]) && (rec_index < admit_next_q[rec_ring]);
+  // ring indices run modulo 2^16
+  assign order_ok  = 16'(rec_index - rec_next_q[rec_ring]) <
+      16'(admit_next_q[rec_ring] - rec_next_q[rec_ring]);
 
   always_comb begin
     for (int r = 0; r < NumRings; r++) begin
