@@ -40,7 +40,7 @@ run() {
 }
 
 report() {
-  known=$(sed -n 's/^   \* - ``\([a-z0-9-]*\)``.*/\1/p' doc/known_issues.rst)
+  known=$(sed -n 's/^   \* - ``\([a-z0-9_-]*\)``.*/\1/p' doc/known_issues.rst)
   passed=0
   listed=0
   unexpected=0
