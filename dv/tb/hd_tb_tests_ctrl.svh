@@ -1209,9 +1209,81 @@ task automatic test_ctrl_watchdog_write();
   watchdog_hang(1'b1);
 endtask
 
+// a pending self-test goes before every ring and ignores ring poisoning
+int first_snapshot_id = -1;
+bit snapshot_order_watch = 0;
+
+always @(posedge clk) begin
+  if (rst_n && snapshot_order_watch && first_snapshot_id < 0 && axi_req.ar_valid &&
+      axi_rsp.ar_ready && axi_req.ar.id >= AxiIdW'(StreamSnap0) &&
+      axi_req.ar.id != AxiIdW'(StreamCodebook)) begin
+    first_snapshot_id = int'(axi_req.ar.id);
+  end
+end
+
+task automatic st_wait_ended(int unsigned runs, string what);
+  logic [31:0] pass, mismatch;
+  longint unsigned start = cycle;
+  forever begin
+    reg_read(RegStPass, pass);
+    reg_read(RegStMismatch, mismatch);
+    if (pass + mismatch >= runs) break;
+    if (cycle - start > 100_000) begin
+      fail($sformatf("%s: %0d self-tests ran, expected %0d", what, pass + mismatch, runs));
+      break;
+    end
+    repeat (50) @(posedge clk);
+  end
+  reg_check(RegStSkip, 32'h0, '1, {what, ": ST_SKIP"});
+endtask
+
+task automatic test_ctrl_st_admit();
+  hd_scene scene;
+  release_watch = 1;
+  bring_up(1, 4);
+  consumer_run = 1;
+  st_place(cases.scenes[0]);
+  st_program(cases.scenes[0], 0);
+  // the expected signature is left at zero, so keep the mismatch off the pair
+  reg_write(RegFaultEnable, 32'h1F_FFFF & ~32'(1 << FsStMismatch));
+
+  // checked descriptors on every ring and a pending self-test meet when admission opens
+  reg_write(RegCtrl, 32'h0);
+  reg_write(RegCredit, 32'h1);
+  for (int r = 0; r < 4; r++) submit_scene(r);
+  for (int r = 0; r < 4; r++) wait_prefetched(r);
+  reg_write(RegStCtrl, 32'h2);
+  reg_check(RegStStatus, 32'h1, 32'h3, "self-test pending before admission opens");
+  snapshot_order_watch = 1;
+  reg_write(RegCtrl, 32'h1);
+  wait_records(200_000);
+  st_wait_ended(1, "self-test against four rings");
+  if (first_snapshot_id != int'(StreamSelfTest)) begin
+    fail($sformatf("first snapshot read on id %0d, not the self-test's", first_snapshot_id));
+  end
+
+  // every ring poisoned by an alive fault, the self-test still runs
+  reg_write(RegCredit, ResetCredit);
+  reg_write(RegPoisonRings, 32'hF);
+  alive_open(0, 1, 0, 32'hFF_FFFF);
+  alive_stall(0, 8'd70);
+  reg_check(alive_reg(0, OffAliveStatus), 32'h1, 32'hF, "stall that poisons every ring");
+  reg_write(RegStCtrl, 32'h2);
+  scene = take_scene();
+  submit(2, scene_desc(scene), scene, FaultAlive);
+  st_wait_ended(2, "self-test with every ring poisoned");
+  wait_records(200_000);
+  alive_close(0);
+  reg_write(RegPoisonRings, 32'h0);
+  for (int r = 0; r < 4; r++) submit_scene(r);
+  wait_records(200_000);
+  check_rings_done();
+endtask
+
 string ctrl_test_names[$] = '{
     "ctrl_watchdog",
     "ctrl_watchdog_write",
+    "ctrl_st_admit",
     "ctrl_regs",
     "ctrl_safety",
     "ctrl_alive",
@@ -1231,4 +1303,5 @@ string ctrl_test_names[$] = '{
 `HD_TB_TEST(ctrl_engreset)
 `HD_TB_TEST(ctrl_watchdog)
 `HD_TB_TEST(ctrl_watchdog_write)
+`HD_TB_TEST(ctrl_st_admit)
 `HD_TB_TEST(ctrl_timer)
