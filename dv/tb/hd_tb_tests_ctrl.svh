@@ -588,6 +588,9 @@ task automatic test_ctrl_alive();
     repeat (10) @(posedge clk);
     reg_check(alive_reg(s, OffAliveStatus), 32'h0, 32'hF, {
               what, ": strobes at WIN_MIN, count wrapping by 3"});
+    // the register read lies inside this interval, so one more good strobe starts the early one
+    value += 8'd3;
+    alive_pulse(s, value, 20);
     alive_pulse(s, value, 10);
     repeat (10) @(posedge clk);
     reg_check(alive_reg(s, OffAliveStatus), 32'h5, 32'hF, {what, ": early repeat"});
