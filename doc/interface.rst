@@ -776,6 +776,13 @@ A stage watchdog trips after WATCHDOG + 1 busy cycles without progress. It
 raises source 16 once per hang, and the stage re-arms when it moves or goes
 idle. The own counter stops whatever FAULT_ENABLE holds.
 
+Seven stages are watched: hd_cond, hd_cov, hd_qr, hd_match, hd_peak, the
+record assembly of hd_jobs, and the AXI manager. The AXI manager is busy while
+a burst is outstanding, a request waits for its address handshake or a write
+burst is open, and it moves on every AR, R, AW, W or B handshake. A read or
+write that the interconnect never answers therefore trips the watchdog once
+the rest of the engine has come to a stop behind it.
+
 Alive monitoring
 ~~~~~~~~~~~~~~~~
 

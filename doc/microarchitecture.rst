@@ -209,6 +209,9 @@ Safety interfaces
 
 Fault outputs are one-cycle pulses. ``stage_mon_o.busy`` is high while the
 stage holds a job, ``stage_mon_o.moved`` pulses when a beat enters or leaves it.
+hd_axi is busy whenever it is not idle and moves on any AXI handshake, so a
+transaction that the interconnect never answers is caught by the same
+watchdog.
 hd_safety holds every stage watchdog cleared while the engine is in the safe
 state, and the own alive counter keeps counting there.
 

@@ -36,7 +36,10 @@ module hd_axi
     input logic drain_i,
     input logic safe_state_i,
     output logic idle_o,
-    output hd_axi_fault_t fault_o
+    output hd_axi_fault_t fault_o,
+
+    // bus activity for the watchdog
+    output hd_stage_mon_t stage_mon_o
 );
 
   hd_axi_ax_t                      ar;
@@ -131,6 +134,12 @@ module hd_axi
 
   assign fault_o.stray = rd_stray || wr_stray;
   assign idle_o = rd_idle && wr_idle;
+
+  // a transaction the interconnect never answers holds the manager busy with no handshake
+  assign stage_mon_o.busy = !idle_o;
+  assign stage_mon_o.moved = (axi_req_o.ar_valid && axi_rsp_i.ar_ready) ||
+      (axi_rsp_i.r_valid && axi_req_o.r_ready) || (axi_req_o.aw_valid && axi_rsp_i.aw_ready) ||
+      (axi_req_o.w_valid && axi_rsp_i.w_ready) || (axi_rsp_i.b_valid && axi_req_o.b_ready);
 
 `ifndef SYNTHESIS
   a_idle_quiet :

@@ -368,13 +368,14 @@ package hd_pkg;
     logic moved;
   } hd_stage_mon_t;
 
-  localparam int unsigned NumStages = 6;
+  localparam int unsigned NumStages = 7;
   localparam int unsigned StageCond = 0;
   localparam int unsigned StageCov = 1;
   localparam int unsigned StageQr = 2;
   localparam int unsigned StageMatch = 3;
   localparam int unsigned StagePeak = 4;
   localparam int unsigned StageJobs = 5;
+  localparam int unsigned StageAxi = 6;
 
   // dual-rail fault pair codes
   localparam logic [1:0] FaultPairIdle = 2'b01;

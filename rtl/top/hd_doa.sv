@@ -274,7 +274,8 @@ module hd_doa
     .drain_i        (drain),
     .safe_state_i   (safe_state),
     .idle_o         (axi_idle),
-    .fault_o        (axi_fault)
+    .fault_o        (axi_fault),
+    .stage_mon_o    (stage_mon[StageAxi])
   );
 
   hd_e2e #(
