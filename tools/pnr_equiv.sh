@@ -45,7 +45,7 @@ golden_x: free
 coarse_cells: true
 clock: ['clk_i']
 hints: ['in/stages']
-threads: 2
+threads: ${EQUIV_THREADS:-2}
 budget_wall_s: ${EQUIV_WALL_S:-3600}
 report_json: 'report.json'
 JOB
