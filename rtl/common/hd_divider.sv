@@ -1,20 +1,20 @@
 module hd_divider #(
-  parameter  int unsigned Width  = 35,
-  parameter  int unsigned QuotW  = 15,
-  localparam int unsigned CountW = $clog2(QuotW + 1)
+    parameter  int unsigned Width  = 35,
+    parameter  int unsigned QuotW  = 15,
+    localparam int unsigned CountW = $clog2(QuotW + 1)
 ) (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic clear_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
 
-  input logic in_valid_i,
-  output logic in_ready_o,
-  input logic [Width-1:0] num_i,
-  input logic [Width-1:0] den_i,
+    input logic in_valid_i,
+    output logic in_ready_o,
+    input logic [Width-1:0] num_i,
+    input logic [Width-1:0] den_i,
 
-  output logic out_valid_o,
-  input logic out_ready_i,
-  output logic [QuotW-1:0] quot_o
+    output logic out_valid_o,
+    input logic out_ready_i,
+    output logic [QuotW-1:0] quot_o
 );
 
   // restoring division of a proper fraction, one quotient bit per cycle

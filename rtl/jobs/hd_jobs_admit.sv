@@ -1,76 +1,76 @@
 module hd_jobs_admit
   import hd_pkg::*;
 #(
-  parameter hd_cfg_t Cfg = HdCfgLarge,
-  localparam int unsigned SlotIdxW = 2
+    parameter hd_cfg_t Cfg = HdCfgLarge,
+    localparam int unsigned SlotIdxW = 2
 ) (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic clear_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
 
-  // global settings
-  input logic                     enable_i,
-  input logic                     safe_state_i,
-  input logic                     drain_i,
-  input logic [         3:0]      credit_limit_i,
-  input logic [        15:0]      fetch_delay_i,
-  input logic [        15:0]      rank_frac_i,
-  input logic [     QrW-1:0]      rank_floor_i,
-  input logic [NumRings-1:0]      ring_enable_i,
-  input logic [NumRings-1:0][2:0] ring_prio_i,
-  input logic [NumRings-1:0]      poison_rings_i,
+    // global settings
+    input logic                     enable_i,
+    input logic                     safe_state_i,
+    input logic                     drain_i,
+    input logic [         3:0]      credit_limit_i,
+    input logic [        15:0]      fetch_delay_i,
+    input logic [        15:0]      rank_frac_i,
+    input logic [     QrW-1:0]      rank_floor_i,
+    input logic [NumRings-1:0]      ring_enable_i,
+    input logic [NumRings-1:0][2:0] ring_prio_i,
+    input logic [NumRings-1:0]      poison_rings_i,
 
-  // ring heads
-  input  logic     [NumRings-1:0]       head_valid_i,
-  // verilator lint_off UNUSEDSIGNAL
-  // reserved bytes and the unused upper bits of the sized fields are dropped
-  input  hd_desc_t [NumRings-1:0]       head_desc_i,
-  // verilator lint_on UNUSEDSIGNAL
-  input  logic     [NumRings-1:0][ 7:0] head_fault_i,
-  input  logic     [NumRings-1:0][15:0] head_exp_len_i,
-  input  logic     [NumRings-1:0][ 9:0] head_beats_i,
-  input  logic     [NumRings-1:0][15:0] head_idx_i,
-  input  logic     [NumRings-1:0]       space_ok_i,
-  output logic     [NumRings-1:0]       admit_o,
+    // ring heads
+    input  logic     [NumRings-1:0]       head_valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // reserved bytes and the unused upper bits of the sized fields are dropped
+    input  hd_desc_t [NumRings-1:0]       head_desc_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic     [NumRings-1:0][ 7:0] head_fault_i,
+    input  logic     [NumRings-1:0][15:0] head_exp_len_i,
+    input  logic     [NumRings-1:0][ 9:0] head_beats_i,
+    input  logic     [NumRings-1:0][15:0] head_idx_i,
+    input  logic     [NumRings-1:0]       space_ok_i,
+    output logic     [NumRings-1:0]       admit_o,
 
-  // self-test job
-  input  logic     st_pending_i,
-  // verilator lint_off UNUSEDSIGNAL
-  // the self-test has no tag and no reserved bytes
-  input  hd_desc_t st_desc_i,
-  // verilator lint_on UNUSEDSIGNAL
-  output logic     st_admit_o,
+    // self-test job
+    input  logic     st_pending_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // the self-test has no tag and no reserved bytes
+    input  hd_desc_t st_desc_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic     st_admit_o,
 
-  // codebook banks
-  input  hd_bank_state_e [Cfg.NumBanks-1:0] bank_state_i,
-  input  logic                              cb_busy_i,
-  input  logic           [             1:0] cb_bank_i,
-  output logic                              bank_use_o,
-  output logic           [             1:0] bank_use_idx_o,
+    // codebook banks
+    input  hd_bank_state_e [Cfg.NumBanks-1:0] bank_state_i,
+    input  logic                              cb_busy_i,
+    input  logic           [             1:0] cb_bank_i,
+    output logic                              bank_use_o,
+    output logic           [             1:0] bank_use_idx_o,
 
-  // staging slots
-  input  logic [Cfg.NumSlots-1:0] slot_free_i,
-  output logic                    slot_claim_o,
-  output logic [    SlotIdxW-1:0] slot_claim_idx_o,
+    // staging slots
+    input  logic [Cfg.NumSlots-1:0] slot_free_i,
+    output logic                    slot_claim_o,
+    output logic [    SlotIdxW-1:0] slot_claim_idx_o,
 
-  // snapshot read
-  output logic       snap_valid_o,
-  output hd_rd_cmd_t snap_cmd_o,
-  input  logic       snap_grant_i,
+    // snapshot read
+    output logic       snap_valid_o,
+    output hd_rd_cmd_t snap_cmd_o,
+    input  logic       snap_grant_i,
 
-  // job token
-  output logic    job_valid_o,
-  input  logic    job_ready_i,
-  output hd_job_t job_o,
+    // job token
+    output logic    job_valid_o,
+    input  logic    job_ready_i,
+    output hd_job_t job_o,
 
-  // returns
-  input  logic       credit_return_i,
-  input  logic       cal_release_i,
-  input  logic       cal_release_set_i,
-  output logic [1:0] cal_busy_o,
-  output logic [4:0] credits_o,
+    // returns
+    input  logic       credit_return_i,
+    input  logic       cal_release_i,
+    input  logic       cal_release_set_i,
+    output logic [1:0] cal_busy_o,
+    output logic [4:0] credits_o,
 
-  output logic cfg_reject_o
+    output logic cfg_reject_o
 );
 
   localparam int unsigned NumCalSets = 2;
@@ -327,20 +327,20 @@ module hd_jobs_admit
   assign st_check_start = st_pending_i && !st_head_valid_q && !st_check_busy_q;
 
   hd_jobs_check #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_st_check (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .clear_i      (clear_i),
-    .in_valid_i   (st_check_start),
-    .in_buffer_i  (1'b0),
-    .in_kind_i    (E2eOk),
-    .in_desc_i    (st_desc_i),
-    .out_valid_o  (st_check_valid),
-    .out_buffer_o (st_check_buffer),
-    .out_fault_o  (st_check_fault),
-    .out_exp_len_o(st_check_exp_len),
-    .out_beats_o  (st_check_beats)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .in_valid_i   (st_check_start),
+      .in_buffer_i  (1'b0),
+      .in_kind_i    (E2eOk),
+      .in_desc_i    (st_desc_i),
+      .out_valid_o  (st_check_valid),
+      .out_buffer_o (st_check_buffer),
+      .out_fault_o  (st_check_fault),
+      .out_exp_len_o(st_check_exp_len),
+      .out_beats_o  (st_check_beats)
   );
 
   // a withdrawal during the check makes its result stale, because the setup may change after it
@@ -449,8 +449,7 @@ module hd_jobs_admit
   assert property (@(posedge clk_i) disable iff (!rst_ni) fire |-> !safe_state_i && !drain_i);
 
   a_slot_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fire && !sel_poisoned |-> slot_pick_free);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fire && !sel_poisoned |-> slot_pick_free);
 
   a_credit_return :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)

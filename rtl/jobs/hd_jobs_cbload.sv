@@ -1,31 +1,31 @@
 module hd_jobs_cbload
   import hd_pkg::*;
 #(
-  parameter hd_cfg_t Cfg = HdCfgLarge
+    parameter hd_cfg_t Cfg = HdCfgLarge
 ) (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic clear_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
 
-  // host command
-  input  logic                start_i,
-  input  logic [         1:0] bank_i,
-  input  logic [AxiAddrW-1:0] addr_i,
-  input  logic                drain_i,
-  output logic                busy_o,
-  output logic [         1:0] bank_o,
+    // host command
+    input  logic                start_i,
+    input  logic [         1:0] bank_i,
+    input  logic [AxiAddrW-1:0] addr_i,
+    input  logic                drain_i,
+    output logic                busy_o,
+    output logic [         1:0] bank_o,
 
-  // bank hand-over
-  output logic       load_req_valid_o,
-  output logic [1:0] load_req_bank_o,
-  input  logic       load_req_ready_i,
+    // bank hand-over
+    output logic       load_req_valid_o,
+    output logic [1:0] load_req_bank_o,
+    input  logic       load_req_ready_i,
 
-  // load read
-  output logic       cmd_valid_o,
-  output hd_rd_cmd_t cmd_o,
-  input  logic       cmd_grant_i,
+    // load read
+    output logic       cmd_valid_o,
+    output hd_rd_cmd_t cmd_o,
+    input  logic       cmd_grant_i,
 
-  input logic done_i
+    input logic done_i
 );
 
   localparam int unsigned BusBytes = Cfg.AxiDataW / 8;

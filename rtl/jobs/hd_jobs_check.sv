@@ -1,27 +1,27 @@
 module hd_jobs_check
   import hd_pkg::*;
 #(
-  parameter hd_cfg_t Cfg = HdCfgLarge
+    parameter hd_cfg_t Cfg = HdCfgLarge
 ) (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic clear_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
 
-  // checked descriptor
-  input logic         in_valid_i,
-  input logic         in_buffer_i,
-  input hd_e2e_kind_e in_kind_i,
-  // verilator lint_off UNUSEDSIGNAL
-  // only the fields that have limits are read here
-  input hd_desc_t     in_desc_i,
-  // verilator lint_on UNUSEDSIGNAL
+    // checked descriptor
+    input logic         in_valid_i,
+    input logic         in_buffer_i,
+    input hd_e2e_kind_e in_kind_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the fields that have limits are read here
+    input hd_desc_t     in_desc_i,
+    // verilator lint_on UNUSEDSIGNAL
 
-  // verdict with derived sizes
-  output logic        out_valid_o,
-  output logic        out_buffer_o,
-  output logic [ 7:0] out_fault_o,
-  output logic [15:0] out_exp_len_o,
-  output logic [ 9:0] out_beats_o
+    // verdict with derived sizes
+    output logic        out_valid_o,
+    output logic        out_buffer_o,
+    output logic [ 7:0] out_fault_o,
+    output logic [15:0] out_exp_len_o,
+    output logic [ 9:0] out_beats_o
 );
 
   localparam int unsigned BusBytes = Cfg.AxiDataW / 8;

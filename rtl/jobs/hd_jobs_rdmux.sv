@@ -1,31 +1,31 @@
 module hd_jobs_rdmux
   import hd_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic clear_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
 
-  input logic fetch_ok_i,
+    input logic fetch_ok_i,
 
-  // snapshot reads of admitted jobs
-  input  logic       snap_valid_i,
-  input  hd_rd_cmd_t snap_cmd_i,
-  output logic       snap_grant_o,
+    // snapshot reads of admitted jobs
+    input  logic       snap_valid_i,
+    input  hd_rd_cmd_t snap_cmd_i,
+    output logic       snap_grant_o,
 
-  // descriptor prefetch
-  input  logic       [NumRings-1:0] pf_valid_i,
-  input  hd_rd_cmd_t [NumRings-1:0] pf_cmd_i,
-  output logic       [NumRings-1:0] pf_grant_o,
+    // descriptor prefetch
+    input  logic       [NumRings-1:0] pf_valid_i,
+    input  hd_rd_cmd_t [NumRings-1:0] pf_cmd_i,
+    output logic       [NumRings-1:0] pf_grant_o,
 
-  // codebook load
-  input  logic       cb_valid_i,
-  input  hd_rd_cmd_t cb_cmd_i,
-  output logic       cb_grant_o,
+    // codebook load
+    input  logic       cb_valid_i,
+    input  hd_rd_cmd_t cb_cmd_i,
+    output logic       cb_grant_o,
 
-  // to the read engine
-  output logic       rd_cmd_valid_o,
-  input  logic       rd_cmd_ready_i,
-  output hd_rd_cmd_t rd_cmd_o
+    // to the read engine
+    output logic       rd_cmd_valid_o,
+    input  logic       rd_cmd_ready_i,
+    output hd_rd_cmd_t rd_cmd_o
 );
 
   localparam int unsigned NumShared = NumRings + 1;

@@ -1,52 +1,52 @@
 module hd_jobs_rec
   import hd_pkg::*;
 #(
-  parameter hd_cfg_t Cfg = HdCfgLarge
+    parameter hd_cfg_t Cfg = HdCfgLarge
 ) (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic clear_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
 
-  input logic drain_i,
-  input logic safe_state_i,
+    input logic drain_i,
+    input logic safe_state_i,
 
-  // ring settings
-  input logic [NumRings-1:0][        31:0] rec_data_id_i,
-  input logic [NumRings-1:0][AxiAddrW-1:0] cpl_base_i,
-  input logic [NumRings-1:0][         3:0] size_i,
-  input logic [NumRings-1:0]               stopped_i,
-  input logic [NumRings-1:0]               cons_wr_i,
-  input logic [NumRings-1:0]               counter_wr_i,
-  input logic [        15:0]               wdata_i,
-  input logic [NumRings-1:0]               admit_i,
+    // ring settings
+    input logic [NumRings-1:0][        31:0] rec_data_id_i,
+    input logic [NumRings-1:0][AxiAddrW-1:0] cpl_base_i,
+    input logic [NumRings-1:0][         3:0] size_i,
+    input logic [NumRings-1:0]               stopped_i,
+    input logic [NumRings-1:0]               cons_wr_i,
+    input logic [NumRings-1:0]               counter_wr_i,
+    input logic [        15:0]               wdata_i,
+    input logic [NumRings-1:0]               admit_i,
 
-  // results
-  input  logic                         result_valid_i,
-  output logic                         result_ready_o,
-  // verilator lint_off UNUSEDSIGNAL
-  // the shadow configuration of a job is not reported in its record
-  input  hd_job_t                      result_job_i,
-  // verilator lint_on UNUSEDSIGNAL
-  input  hd_peak_t [Cfg.NumAngles-1:0] result_peaks_i,
-  input  logic     [              2:0] result_count_i,
+    // results
+    input  logic                         result_valid_i,
+    output logic                         result_ready_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // the shadow configuration of a job is not reported in its record
+    input  hd_job_t                      result_job_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  hd_peak_t [Cfg.NumAngles-1:0] result_peaks_i,
+    input  logic     [              2:0] result_count_i,
 
-  // records
-  output logic            rec_valid_o,
-  input  logic            rec_ready_i,
-  output hd_wr_cmd_t      rec_cmd_o,
-  output hd_obj_hdr_t     rec_hdr_o,
-  output hd_rec_payload_t rec_payload_o,
-  input  logic            wr_done_valid_i,
-  input  hd_wr_done_t     wr_done_i,
+    // records
+    output logic            rec_valid_o,
+    input  logic            rec_ready_i,
+    output hd_wr_cmd_t      rec_cmd_o,
+    output hd_obj_hdr_t     rec_hdr_o,
+    output hd_rec_payload_t rec_payload_o,
+    input  logic            wr_done_valid_i,
+    input  hd_wr_done_t     wr_done_i,
 
-  // ring state
-  output logic          [NumRings-1:0][15:0] cpl_prod_o,
-  output logic          [NumRings-1:0][15:0] rec_counter_o,
-  output logic          [NumRings-1:0]       ring_idle_o,
-  output logic          [NumRings-1:0]       stop_o,
-  output logic          [NumRings-1:0]       done_event_o,
-  output logic                               rec_retry_o,
-  output hd_stage_mon_t                      stage_mon_o
+    // ring state
+    output logic          [NumRings-1:0][15:0] cpl_prod_o,
+    output logic          [NumRings-1:0][15:0] rec_counter_o,
+    output logic          [NumRings-1:0]       ring_idle_o,
+    output logic          [NumRings-1:0]       stop_o,
+    output logic          [NumRings-1:0]       done_event_o,
+    output logic                               rec_retry_o,
+    output hd_stage_mon_t                      stage_mon_o
 );
 
   localparam int unsigned MaxPeaks = 4;

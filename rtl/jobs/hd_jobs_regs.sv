@@ -2,84 +2,84 @@ module hd_jobs_regs
   import hd_pkg::*;
   import hd_reg_pkg::*;
 #(
-  parameter hd_cfg_t Cfg = HdCfgLarge,
-  parameter type apb_req_t = hd_apb_req_t,
-  parameter type apb_rsp_t = hd_apb_rsp_t
+    parameter hd_cfg_t Cfg = HdCfgLarge,
+    parameter type apb_req_t = hd_apb_req_t,
+    parameter type apb_rsp_t = hd_apb_rsp_t
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // host port
-  // verilator lint_off UNUSEDSIGNAL
-  // pprot is not checked, every access is allowed
-  input  apb_req_t apb_req_i,
-  // verilator lint_on UNUSEDSIGNAL
-  output apb_rsp_t apb_rsp_o,
+    // host port
+    // verilator lint_off UNUSEDSIGNAL
+    // pprot is not checked, every access is allowed
+    input  apb_req_t apb_req_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output apb_rsp_t apb_rsp_o,
 
-  // forwarded blocks
-  output hd_reg_req_t safety_reg_req_o,
-  input hd_reg_rsp_t safety_reg_rsp_i,
-  output hd_reg_req_t cal_reg_req_o,
-  input hd_reg_rsp_t cal_reg_rsp_i,
-  input logic [1:0] cal_busy_i,
+    // forwarded blocks
+    output hd_reg_req_t safety_reg_req_o,
+    input hd_reg_rsp_t safety_reg_rsp_i,
+    output hd_reg_req_t cal_reg_req_o,
+    input hd_reg_rsp_t cal_reg_rsp_i,
+    input logic [1:0] cal_busy_i,
 
-  // engine reset
-  output logic clear_o,
-  output logic drain_o,
-  input  logic axi_idle_i,
+    // engine reset
+    output logic clear_o,
+    output logic drain_o,
+    input  logic axi_idle_i,
 
-  // streams
-  output hd_stream_cfg_t [NumStreams-1:0] stream_cfg_o,
-  output logic           [NumStreams-1:0] stream_resync_o,
-  output logic           [           7:0] skip_limit_o,
-  input  hd_stream_sts_t [NumStreams-1:0] stream_sts_i,
-  output logic           [           3:0] retry_limit_o,
-  output logic           [          23:0] watchdog_bound_o,
+    // streams
+    output hd_stream_cfg_t [NumStreams-1:0] stream_cfg_o,
+    output logic           [NumStreams-1:0] stream_resync_o,
+    output logic           [           7:0] skip_limit_o,
+    input  hd_stream_sts_t [NumStreams-1:0] stream_sts_i,
+    output logic           [           3:0] retry_limit_o,
+    output logic           [          23:0] watchdog_bound_o,
 
-  // global settings
-  output logic           enable_o,
-  output logic [    3:0] credit_limit_o,
-  output logic [   15:0] fetch_delay_o,
-  output logic [   15:0] rank_frac_o,
-  output logic [QrW-1:0] rank_floor_o,
+    // global settings
+    output logic           enable_o,
+    output logic [    3:0] credit_limit_o,
+    output logic [   15:0] fetch_delay_o,
+    output logic [   15:0] rank_frac_o,
+    output logic [QrW-1:0] rank_floor_o,
 
-  // codebook load
-  output logic                              cb_start_o,
-  output logic           [             1:0] cb_bank_o,
-  output logic           [    AxiAddrW-1:0] cb_addr_o,
-  input  logic                              cb_busy_i,
-  input  logic           [             1:0] cb_last_bank_i,
-  input  hd_bank_state_e [Cfg.NumBanks-1:0] bank_state_i,
+    // codebook load
+    output logic                              cb_start_o,
+    output logic           [             1:0] cb_bank_o,
+    output logic           [    AxiAddrW-1:0] cb_addr_o,
+    input  logic                              cb_busy_i,
+    input  logic           [             1:0] cb_last_bank_i,
+    input  hd_bank_state_e [Cfg.NumBanks-1:0] bank_state_i,
 
-  // ring settings
-  output logic [NumRings-1:0]               ring_enable_o,
-  output logic [NumRings-1:0]               ring_stopped_o,
-  output logic [NumRings-1:0][         2:0] ring_prio_o,
-  output logic [NumRings-1:0][AxiAddrW-1:0] desc_base_o,
-  output logic [NumRings-1:0][         3:0] ring_size_o,
-  output logic [NumRings-1:0][        15:0] desc_prod_o,
-  output logic [NumRings-1:0][AxiAddrW-1:0] cpl_base_o,
-  output logic [NumRings-1:0][        15:0] cpl_host_cons_o,
-  output logic [NumRings-1:0][        31:0] rec_data_id_o,
+    // ring settings
+    output logic [NumRings-1:0]               ring_enable_o,
+    output logic [NumRings-1:0]               ring_stopped_o,
+    output logic [NumRings-1:0][         2:0] ring_prio_o,
+    output logic [NumRings-1:0][AxiAddrW-1:0] desc_base_o,
+    output logic [NumRings-1:0][         3:0] ring_size_o,
+    output logic [NumRings-1:0][        15:0] desc_prod_o,
+    output logic [NumRings-1:0][AxiAddrW-1:0] cpl_base_o,
+    output logic [NumRings-1:0][        15:0] cpl_host_cons_o,
+    output logic [NumRings-1:0][        31:0] rec_data_id_o,
 
-  // ring positions held elsewhere
-  output logic [NumRings-1:0]       cons_wr_o,
-  output logic [NumRings-1:0]       counter_wr_o,
-  output logic [        15:0]       position_wdata_o,
-  input  logic [NumRings-1:0][15:0] desc_cons_i,
-  input  logic [NumRings-1:0][15:0] cpl_prod_i,
-  input  logic [NumRings-1:0][15:0] rec_counter_i,
-  input  logic [NumRings-1:0]       ring_idle_i,
-  input  logic [NumRings-1:0][ 1:0] ring_held_i,
-  input  logic [NumRings-1:0]       ring_stop_i,
+    // ring positions held elsewhere
+    output logic [NumRings-1:0]       cons_wr_o,
+    output logic [NumRings-1:0]       counter_wr_o,
+    output logic [        15:0]       position_wdata_o,
+    input  logic [NumRings-1:0][15:0] desc_cons_i,
+    input  logic [NumRings-1:0][15:0] cpl_prod_i,
+    input  logic [NumRings-1:0][15:0] rec_counter_i,
+    input  logic [NumRings-1:0]       ring_idle_i,
+    input  logic [NumRings-1:0][ 1:0] ring_held_i,
+    input  logic [NumRings-1:0]       ring_stop_i,
 
-  // status
-  input logic safe_state_i,
-  input logic idle_i,
+    // status
+    input logic safe_state_i,
+    input logic idle_i,
 
-  // self-test setup guard and refused writes
-  input  logic st_busy_i,
-  output logic prog_error_o
+    // self-test setup guard and refused writes
+    input  logic st_busy_i,
+    output logic prog_error_o
 );
 
   localparam int unsigned BusShift = $clog2(Cfg.AxiDataW / 8);
@@ -132,7 +132,7 @@ module hd_jobs_regs
   logic                                   cal_refused;
   logic                                   st_refused;
   logic                                   ring_busy;
-  logic           [     ProgBits-1:0]       prog_refused;
+  logic           [   ProgBits-1:0]       prog_refused;
   logic                                   addr_ok;
   logic                                   read_only;
   logic                                   refused;
@@ -171,7 +171,7 @@ module hd_jobs_regs
   logic           [            7:0]       cb_addr_hi_q;
   logic                                   cb_start_q;
   logic           [            1:0]       cb_bank_q;
-  logic           [     ProgBits-1:0]       prog_error_q;
+  logic           [   ProgBits-1:0]       prog_error_q;
   logic                                   prog_event_q;
 
   logic           [ NumStreams-1:0][31:0] stream_id_q;

@@ -1,48 +1,48 @@
 module hd_jobs_ring
   import hd_pkg::*;
 #(
-  parameter hd_cfg_t Cfg = HdCfgLarge,
-  parameter int unsigned Ring = 0
+    parameter hd_cfg_t Cfg = HdCfgLarge,
+    parameter int unsigned Ring = 0
 ) (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic clear_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
 
-  // ring settings
-  input logic                enable_i,
-  input logic                fetch_ok_i,
-  input logic [AxiAddrW-1:0] desc_base_i,
-  input logic [         3:0] size_i,
-  input logic [        15:0] desc_prod_i,
-  input logic [        15:0] cpl_host_cons_i,
-  input logic                cons_wr_i,
-  input logic [        15:0] cons_wdata_i,
+    // ring settings
+    input logic                enable_i,
+    input logic                fetch_ok_i,
+    input logic [AxiAddrW-1:0] desc_base_i,
+    input logic [         3:0] size_i,
+    input logic [        15:0] desc_prod_i,
+    input logic [        15:0] cpl_host_cons_i,
+    input logic                cons_wr_i,
+    input logic [        15:0] cons_wdata_i,
 
-  // descriptor landing
-  input logic                           land_valid_i,
-  input hd_land_t                       land_i,
-  input logic        [Cfg.AxiDataW-1:0] land_data_i,
-  input logic                           verdict_valid_i,
-  input hd_verdict_t                    verdict_i,
+    // descriptor landing
+    input logic                           land_valid_i,
+    input hd_land_t                       land_i,
+    input logic        [Cfg.AxiDataW-1:0] land_data_i,
+    input logic                           verdict_valid_i,
+    input hd_verdict_t                    verdict_i,
 
-  // prefetch read
-  output logic       pf_valid_o,
-  output hd_rd_cmd_t pf_cmd_o,
-  input  logic       pf_grant_i,
+    // prefetch read
+    output logic       pf_valid_o,
+    output hd_rd_cmd_t pf_cmd_o,
+    input  logic       pf_grant_i,
 
-  // head of the ring
-  output logic            head_valid_o,
-  output hd_desc_t        head_desc_o,
-  output logic     [ 7:0] head_fault_o,
-  output logic     [15:0] head_exp_len_o,
-  output logic     [ 9:0] head_beats_o,
-  output logic     [15:0] head_idx_o,
-  output logic            space_ok_o,
-  input  logic            admit_i,
+    // head of the ring
+    output logic            head_valid_o,
+    output hd_desc_t        head_desc_o,
+    output logic     [ 7:0] head_fault_o,
+    output logic     [15:0] head_exp_len_o,
+    output logic     [ 9:0] head_beats_o,
+    output logic     [15:0] head_idx_o,
+    output logic            space_ok_o,
+    input  logic            admit_i,
 
-  // status
-  output logic [15:0] cons_o,
-  output logic [ 1:0] held_o
+    // status
+    output logic [15:0] cons_o,
+    output logic [ 1:0] held_o
 );
 
   localparam int unsigned NumBuffers = 2;
@@ -118,20 +118,20 @@ module hd_jobs_ring
   assign verdict_buffer = verdict_i.land[0];
 
   hd_jobs_check #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_check (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .clear_i      (clear_i),
-    .in_valid_i   (verdict_hit),
-    .in_buffer_i  (verdict_buffer),
-    .in_kind_i    (verdict_i.kind),
-    .in_desc_i    (unpack_desc(data_q[verdict_buffer])),
-    .out_valid_o  (check_valid),
-    .out_buffer_o (check_buffer),
-    .out_fault_o  (check_fault),
-    .out_exp_len_o(check_exp_len),
-    .out_beats_o  (check_beats)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .in_valid_i   (verdict_hit),
+      .in_buffer_i  (verdict_buffer),
+      .in_kind_i    (verdict_i.kind),
+      .in_desc_i    (unpack_desc(data_q[verdict_buffer])),
+      .out_valid_o  (check_valid),
+      .out_buffer_o (check_buffer),
+      .out_fault_o  (check_fault),
+      .out_exp_len_o(check_exp_len),
+      .out_beats_o  (check_beats)
   );
 
   // buffer states

@@ -1,28 +1,28 @@
 module hd_peak
   import hd_pkg::*;
 #(
-  parameter hd_cfg_t Cfg = HdCfgLarge
+    parameter hd_cfg_t Cfg = HdCfgLarge
 ) (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic clear_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
 
-  // scores
-  input logic score_valid_i,
-  output logic score_ready_o,
-  input hd_job_t score_job_i,
-  input logic [ScoreW-1:0] score_i,
-  input logic score_first_i,
-  input logic score_last_i,
+    // scores
+    input logic score_valid_i,
+    output logic score_ready_o,
+    input hd_job_t score_job_i,
+    input logic [ScoreW-1:0] score_i,
+    input logic score_first_i,
+    input logic score_last_i,
 
-  // results
-  output logic result_valid_o,
-  input logic result_ready_i,
-  output hd_job_t result_job_o,
-  output hd_peak_t [Cfg.NumAngles-1:0] result_peaks_o,
-  output logic [2:0] result_count_o,
+    // results
+    output logic result_valid_o,
+    input logic result_ready_i,
+    output hd_job_t result_job_o,
+    output hd_peak_t [Cfg.NumAngles-1:0] result_peaks_o,
+    output logic [2:0] result_count_o,
 
-  output hd_stage_mon_t stage_mon_o
+    output hd_stage_mon_t stage_mon_o
 );
 
   localparam int unsigned NumPeaks = Cfg.NumAngles;
@@ -147,16 +147,16 @@ module hd_peak
   assign ram_waddr = {fill_half_q, fill_pos[IdxW-1:0]};
 
   hd_ram_1r1w #(
-    .Words(RamWords),
-    .Width(ScoreW)
+      .Words(RamWords),
+      .Width(ScoreW)
   ) u_score_ram (
-    .clk_i  (clk_i),
-    .we_i   (ram_we),
-    .waddr_i(ram_waddr),
-    .wdata_i(score_i),
-    .re_i   (ram_re),
-    .raddr_i(ram_raddr),
-    .rdata_o(ram_rdata)
+      .clk_i  (clk_i),
+      .we_i   (ram_we),
+      .waddr_i(ram_waddr),
+      .wdata_i(score_i),
+      .re_i   (ram_re),
+      .raddr_i(ram_raddr),
+      .rdata_o(ram_rdata)
   );
 
   // scan control
@@ -517,19 +517,19 @@ module hd_peak
   // one divider per kept peak, so interpolation adds only a few cycles to the scan
   for (genvar j = 0; j < NumPeaks; j++) begin : gen_div
     hd_divider #(
-      .Width(DivW),
-      .QuotW(QuotW)
+        .Width(DivW),
+        .QuotW(QuotW)
     ) u_divider (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear_i),
-      .in_valid_i (div_pending_q[j]),
-      .in_ready_o (div_in_ready[j]),
-      .num_i      (div_num_q[j]),
-      .den_i      (div_den_q[j]),
-      .out_valid_o(div_out_valid[j]),
-      .out_ready_i(1'b1),
-      .quot_o     (div_quot[j])
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (clear_i),
+        .in_valid_i (div_pending_q[j]),
+        .in_ready_o (div_in_ready[j]),
+        .num_i      (div_num_q[j]),
+        .den_i      (div_den_q[j]),
+        .out_valid_o(div_out_valid[j]),
+        .out_ready_i(1'b1),
+        .quot_o     (div_quot[j])
     );
   end
 
@@ -552,19 +552,19 @@ module hd_peak
   assign result_push = (state_q == ScanPush);
 
   hd_fifo #(
-    .T    (result_t),
-    .Depth(ResultDepth)
+      .T    (result_t),
+      .Depth(ResultDepth)
   ) u_result_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .clear_i    (clear_i),
-    .in_valid_i (result_push),
-    .in_ready_o (result_in_ready),
-    .in_data_i  (result_in),
-    .out_valid_o(result_valid_o),
-    .out_ready_i(result_ready_i),
-    .out_data_o (result_out),
-    .count_o    (result_fill)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (result_push),
+      .in_ready_o (result_in_ready),
+      .in_data_i  (result_in),
+      .out_valid_o(result_valid_o),
+      .out_ready_i(result_ready_i),
+      .out_data_o (result_out),
+      .count_o    (result_fill)
   );
 
   assign result_job_o = result_out.job;

@@ -20,39 +20,39 @@ package hd_pkg;
   } hd_cfg_t;
 
   localparam hd_cfg_t HdCfgLarge = '{
-    NumCh:         16,
-    NumBasis:      8,
-    NumAngles:     4,
-    NumBanks:      4,
-    BankCodewords: 256,
-    MaxSnap:       64,
-    MaxVirt:       32,
-    SlotSamples:   1024,
-    NumSlots:      2,
-    AxiDataW:      256,
-    MatchRows:     8,
-    MatchElems:    8,
-    CovMacs:       16,
-    QrProcs:       8,
-    CreditReset:   4
+      NumCh: 16,
+      NumBasis: 8,
+      NumAngles: 4,
+      NumBanks: 4,
+      BankCodewords: 256,
+      MaxSnap: 64,
+      MaxVirt: 32,
+      SlotSamples: 1024,
+      NumSlots: 2,
+      AxiDataW: 256,
+      MatchRows: 8,
+      MatchElems: 8,
+      CovMacs: 16,
+      QrProcs: 8,
+      CreditReset: 4
   };
 
   localparam hd_cfg_t HdCfgSmall = '{
-    NumCh:         8,
-    NumBasis:      4,
-    NumAngles:     3,
-    NumBanks:      2,
-    BankCodewords: 128,
-    MaxSnap:       32,
-    MaxVirt:       16,
-    SlotSamples:   256,
-    NumSlots:      2,
-    AxiDataW:      128,
-    MatchRows:     4,
-    MatchElems:    4,
-    CovMacs:       16,
-    QrProcs:       4,
-    CreditReset:   5
+      NumCh: 8,
+      NumBasis: 4,
+      NumAngles: 3,
+      NumBanks: 2,
+      BankCodewords: 128,
+      MaxSnap: 32,
+      MaxVirt: 16,
+      SlotSamples: 256,
+      NumSlots: 2,
+      AxiDataW: 128,
+      MatchRows: 4,
+      MatchElems: 4,
+      CovMacs: 16,
+      QrProcs: 4,
+      CreditReset: 5
   };
 
   // fixed block sizes
@@ -141,12 +141,12 @@ package hd_pkg;
   typedef struct packed {
     hd_peak_rec_t [3:0] peaks;
     logic [31:0] reserved;
-    logic [7:0]  edge_mask;
-    logic [7:0]  exponent;
-    logic [7:0]  peak_count;
-    logic [7:0]  rank;
-    logic [7:0]  status;
-    logic [7:0]  fault;
+    logic [7:0] edge_mask;
+    logic [7:0] exponent;
+    logic [7:0] peak_count;
+    logic [7:0] rank;
+    logic [7:0] status;
+    logic [7:0] fault;
     logic [15:0] ring_index;
     logic [31:0] tag;
   } hd_rec_payload_t;
@@ -187,38 +187,38 @@ package hd_pkg;
 
   // job token
   typedef struct packed {
-    logic [1:0]  ring;
-    logic [15:0] ring_idx;
-    logic        self_test;
-    logic [7:0]  fault;
-    logic [31:0] tag;
-    logic [4:0]  num_ch;
-    logic [3:0]  num_basis;
-    logic [2:0]  num_angles;
-    logic [5:0]  num_sub;
-    logic [6:0]  num_snap;
-    logic [5:0]  num_virt;
-    logic [1:0]  bank;
-    logic        bank_held;
-    logic        cal_set;
-    logic        cal_held;
-    logic        fb_en;
-    logic [8:0]  cw_count;
-    logic [15:0] thr_frac;
-    logic [15:0] rank_frac;
-    logic [QrW-1:0] rank_floor;
-    logic [1:0]  slot;
+    logic [1:0]        ring;
+    logic [15:0]       ring_idx;
+    logic              self_test;
+    logic [7:0]        fault;
+    logic [31:0]       tag;
+    logic [4:0]        num_ch;
+    logic [3:0]        num_basis;
+    logic [2:0]        num_angles;
+    logic [5:0]        num_sub;
+    logic [6:0]        num_snap;
+    logic [5:0]        num_virt;
+    logic [1:0]        bank;
+    logic              bank_held;
+    logic              cal_set;
+    logic              cal_held;
+    logic              fb_en;
+    logic [8:0]        cw_count;
+    logic [15:0]       thr_frac;
+    logic [15:0]       rank_frac;
+    logic [QrW-1:0]    rank_floor;
+    logic [1:0]        slot;
     logic signed [7:0] exponent;
-    logic [3:0]  rank;
-    logic        low_rank;
+    logic [3:0]        rank;
+    logic              low_rank;
   } hd_job_t;
 
   // read command from hd_jobs to hd_axi, carried with every beat
   typedef struct packed {
     logic [StreamW-1:0] stream;
-    logic [1:0]  land;
+    logic [1:0] land;
     logic [15:0] exp_len;
-    logic [7:0]  skip_add;
+    logic [7:0] skip_add;
   } hd_rd_tag_t;
 
   typedef struct packed {
@@ -405,12 +405,12 @@ package hd_pkg;
   // APB4 subordinate port
   typedef struct packed {
     logic [ApbAddrW-1:0] paddr;
-    logic [2:0]  pprot;
-    logic        psel;
-    logic        penable;
-    logic        pwrite;
-    logic [31:0] pwdata;
-    logic [3:0]  pstrb;
+    logic [2:0]          pprot;
+    logic                psel;
+    logic                penable;
+    logic                pwrite;
+    logic [31:0]         pwdata;
+    logic [3:0]          pstrb;
   } hd_apb_req_t;
 
   typedef struct packed {

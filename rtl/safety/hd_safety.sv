@@ -310,7 +310,7 @@ module hd_safety
   logic ecc_corr_clear;
   logic ecc_uncorr_clear;
 
-  assign ecc_corr_clear = write_ok && (reg_req_i.addr == RegEccCorr);
+  assign ecc_corr_clear   = write_ok && (reg_req_i.addr == RegEccCorr);
   assign ecc_uncorr_clear = write_ok && (reg_req_i.addr == RegEccUncorr);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -418,7 +418,8 @@ module hd_safety
         unique case (reg_req_i.addr)
           RegFaultEnable: fault_enable_q <= reg_req_i.wdata[NumFaultSrc-1:0];
           RegFaultClass0: fault_class_q[15:0] <= reg_req_i.wdata;
-          RegFaultClass1: fault_class_q[NumFaultSrc-1:16] <= reg_req_i.wdata[2*(NumFaultSrc-16)-1:0];
+          RegFaultClass1:
+          fault_class_q[NumFaultSrc-1:16] <= reg_req_i.wdata[2*(NumFaultSrc-16)-1:0];
           RegIrqEnable: begin
             irq_done_enable_q  <= reg_req_i.wdata[NumRings-1:0];
             irq_error_enable_q <= reg_req_i.wdata[IrqErrorBit];
