@@ -532,7 +532,10 @@ cycles after the object's header beat, a CRC fault 6 cycles after its last
 beat, and the verdict follows 7 cycles after the last beat. In every case the
 fault pair leaves idle within 32 cycles of the offending beat when the source's
 class is 1 or 2. An object with an AXI error on any beat fails with the AXI
-fault alone, and signals no ID, length, counter or CRC fault.
+fault and signals no CRC fault. An AXI error on the header beat also
+suppresses the ID, length and counter faults, but those of a header that
+arrived without error are signalled 6 cycles after it, before a later beat
+can show an error, so such an object can raise both.
 
 The skip count that travels with a snapshot read is added on that object's
 header beat, before its window check, and the sum is capped at SKIP_LIMIT.
