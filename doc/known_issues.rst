@@ -41,19 +41,21 @@ Missed targets
        offset past 0.05 step at a matching peak index (class (d) of the
        numeric precision section of the microarchitecture). No second attempt
        was made in this release.
-   * - Layout sign-off (``make pnr``)
-     - Nine of the eleven units of the large build passed (every net routed,
-       no DRC, no negative setup or hold slack at WC and BC, routed netlist
-       proved equal to the RTL), and so did the layout of the small build
-       whole, but the equivalence proof of the small build had not ended after
-       an hour. hd_match and hd_cov were not laid out with the 24-bit QR word,
-       so the large build has no complete sign-off. The two units are of the
-       size of hd_qr, whose layout took about 50 minutes of flow time on four
-       cores of a shared machine. The layouts of hd_qr and of the small build
-       come from the RTL before the micro-rotation adders and the sums of
-       hd_match moved into the shared adder cell ``hd_add_split``, which
-       computes the same sums in a different structure, so their figures are
-       of that RTL (``syn/README.rst``).
+   * - Layout sign-off (``make pnr``), small build
+     - The small build whole has no layout sign-off. Its second layout
+       failed detailed routing with 134 M4 violations, three of them shorts,
+       at the pin edge of one ``fakeregfile_128x64`` score RAM of hd_peak,
+       where the router dropped vias from the M5 track that crosses the
+       pins onto the macro's supply pins. Extraction stopped there, so that
+       layout has no timing figure and no equivalence proof. The best figure
+       is the first layout, from the RTL before ``hd_add_split``: every net
+       routed, no DRC violation, setup slack +313 ps (WC) and +1,144 ps (BC),
+       hold slack +52 ps and +23 ps, with an equivalence proof that gave no
+       verdict within its hour. After these two attempts the miss is listed
+       here. A wider macro halo than the 2 um of the layout settings, or a
+       fixed placement of the score RAMs, is the likely cure, and the
+       equivalence proof of the whole small build needs more than an hour.
+       Every unit of the large build passes (``syn/README.rst``).
 
 Weaknesses
 ----------
@@ -68,12 +70,19 @@ Weaknesses
      - ``make test-4state`` starts the design in two states from a random
        state, so an unknown value inside the design does not show there. The
        top-level tests starting from X are run by hand only, and so are the
-       unit testbenches in the team simulator.
+       unit testbenches in the team simulator. The last such run covered every
+       top-level test of both builds before the ``ctrl_*`` and ``data_*``
+       tests were added, and no unknown value reached a control output or an
+       accepted AXI or APB beat. The unit testbenches of hd_cond, hd_cov,
+       hd_cb, hd_qr, hd_match, hd_axi, hd_jobs, hd_e2e and hd_safety were run
+       from X by hand as well.
    * - Gate-level test
      - ``make gate`` runs one test (``frame``) on the small build's netlist.
        It leaves out the design's assertions, the formal checkers bound into
        the units and the codebook backdoor, so ``reload`` and ``selftest``
        cannot run on the netlist. The large build's netlist is not simulated.
+       ``smoke``, ``reset``, ``e2e``, ``alive`` and ``safe`` were also run on
+       the small build's netlist by hand, and passed.
    * - Planted faults
      - Rows M22 and M39 are waived with their reasons in
        ``dv/mutants/waived.tsv``, the most the table allows. Both are
@@ -102,7 +111,8 @@ Weaknesses
        cell because a plain sum of that width became one ripple chain.
    * - hd_e2e verdict
      - The verdict comes 7 cycles after an object's last beat, against 5 in the
-       architecture's budget, because it waits for the object's landing words.
+       planned cycle budget, because it waits for the object's landing
+       words.
        The large-build latency still meets its target.
    * - hd_cond slot hold
      - hd_cond keeps its staging slot until its last second-pass read, about
@@ -121,7 +131,7 @@ Weaknesses
      - The match engine is busy every cycle at the target sizes, so both
        builds run exactly at their targets with no margin: 256.000 (small)
        and 512.000 (large) cycles per record at seeds 1 to 3 (``make test``,
-       test ``throughput``, and ``dv/run.sh`` at seeds 2 and 3). Any stall
+       test ``throughput``, and ``make throughput SEED=2`` and ``SEED=3``). Any stall
        of the match engine shows directly in the rate.
    * - Random test
      - ``random`` accepts either outcome where a counter fault hides behind
