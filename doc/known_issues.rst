@@ -139,3 +139,29 @@ Weaknesses
        a skip count already at its limit. It injects no ECC bit flips, runs
        no self-test and never lets record-write retries run out, and it
        checks angles only of jobs whose scene has a model expectation.
+   * - Bus watchdog
+     - The AXI manager is watched as one stage, so a read or write that the
+       interconnect never answers trips the watchdog only once every other
+       AXI handshake has stopped for WATCHDOG + 1 cycles. While other streams
+       keep moving, the hung transaction shows only as a job that never
+       finishes. An engine reset drains outstanding transactions and so
+       cannot end while one hangs, and only ``rst_ni`` recovers from it.
+   * - Records after a ring stops
+     - A record that had passed assembly when its ring's write retries ran
+       out is still written after STOPPED is set. It is the record that the
+       host's recovery scan writes again, bit for bit, so nothing is lost or
+       duplicated, but the slot is written once more than the specification's
+       description of a stopped ring suggests.
+   * - Outcomes not specified
+     - The interface specification gives no outcome for these meetings:
+       re-enabling a stopped ring without the recovery writes (the completion
+       window can then hold the records of every ring), a RING_SIZE write
+       while descriptors are prefetched (they are kept under the old size
+       until a DESC_CONS write), a write of calibration, RANK_FRAC,
+       RANK_FLOOR, POISON_RINGS or CPL_HOST_CONS in the cycle of an
+       admission, a PRIORITY change during arbitration, RETRY, SKIP_LIMIT or
+       WATCHDOG lowered below a running count, and RING_SIZE,
+       REC_COUNTER and self-test setup writes during an engine-reset drain.
+       A write to an undefined calibration address of a set in use raises a
+       programming error as well as the bus error that the specification
+       names. Tests do not check these cases.
