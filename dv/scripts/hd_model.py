@@ -60,6 +60,11 @@ def orthonormalize(b, rank_frac, rank_floor):
 
 def scores(q, codebook, num_ch, cw_count):
     words = codebook[:cw_count, :num_ch]
+    unique, inverse = np.unique(words, axis=0, return_inverse=True)
+    if len(unique) < len(words):
+        # a matrix product need not round equal columns alike, so equal codewords are scored once
+        proj = q.conj().T @ unique.T
+        return np.sum(np.abs(proj) ** 2, axis=0)[inverse.reshape(-1)]
     proj = q.conj().T @ words.T
     return np.sum(np.abs(proj) ** 2, axis=0)
 

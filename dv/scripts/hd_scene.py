@@ -74,6 +74,40 @@ def random_samples(rng, build, num_virt, num_snap):
     return quantize(data.real) + 1j * quantize(data.imag)
 
 
+def source_samples(rng, sine, num_virt, num_snap, snr_db=30):
+    v = np.arange(num_virt)
+    data = (rng.standard_normal((num_snap, num_virt))
+            + 1j * rng.standard_normal((num_snap, num_virt))) / np.sqrt(2)
+    phases = np.exp(2j * np.pi * rng.random(num_snap))
+    data += np.sqrt(10 ** (snr_db / 10)) * np.outer(phases, np.exp(1j * np.pi * v * sine))
+    top = max(np.abs(data.real).max(), np.abs(data.imag).max())
+    data *= rng.uniform(0.3, 0.9) * 32767 / top
+    return quantize(data.real) + 1j * quantize(data.imag)
+
+
+def corner_cases(build):
+    """Codebook with runs of equal codewords, and the source codeword, scored range and angle count
+    of each scene.
+
+    Runs of width 2, 3 and 4 sit inside the codebook, a run of 2 at the first codeword and a run of
+    3 at the last. A run of 2 on the slope of the width-4 run is no peak, and a copy of the run of 3
+    at codeword 90 ties with it. The last scenes cut the top run to width 2 with the scored range,
+    put a source past the end of a shorter range and score the tie."""
+    count = build["codewords"]
+    unit = count // 128
+    plain = make_codebook(build)
+    codebook = plain.copy()
+    runs = [(0, 2, 0), (30 * unit, 2, 30 * unit), (50 * unit, 3, 51 * unit),
+            (70 * unit, 4, 71 * unit), (count - 3, 3, count - 1)]
+    slope = [(66 * unit, 2, 66 * unit), (20 * unit, 3, 90 * unit), (90 * unit - 1, 3, 90 * unit)]
+    for start, width, source in runs + slope:
+        codebook[start:start + width] = plain[source]
+    scenes = [(source, count, 1) for _, _, source in runs]
+    scenes[3] = (71 * unit, count, build["kmax"])
+    scenes += [(count - 1, count - 1, 1), (100 * unit, 95 * unit, 1), (90 * unit, count, 1)]
+    return codebook, scenes
+
+
 def special_samples(kind, rng, build, num_virt, num_snap):
     if kind == "zero":
         return np.zeros((num_snap, num_virt), dtype=complex)
@@ -102,6 +136,9 @@ def job_fields(build, kind):
     }
     if kind in ("zero_channel", "same_channels"):
         job["fb_en"] = 0
+    if kind == "corner":
+        # one basis column and one angle, so the strongest peak alone is reported
+        job.update(num_basis=1, num_angles=1)
     if kind == "fullscale":
         # L x S = 256 with V x L inside the small slot needs a one-channel subarray
         job.update(num_ch=1, num_basis=1, num_sub=16, num_snap=16, num_virt=16)
@@ -120,7 +157,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--kind", default="random",
                         choices=["random", "zero", "zero_channel", "same_channels", "fullscale",
-                                 "rank"])
+                                 "rank", "corner"])
     parser.add_argument("--rank-floor", type=lambda v: int(v, 0), default=hd_model.RANK_FLOOR,
                         help="absolute floor on r_kk in the scale of the basis, as RANK_FLOOR")
     parser.add_argument("--out", required=True)
@@ -129,6 +166,9 @@ def main():
     build = BUILDS[args.build]
     rng = np.random.default_rng(args.seed)
     codebook = make_codebook(build)
+    corner = []
+    if args.kind == "corner":
+        codebook, corner = corner_cases(build)
     kinds = {"rank": ["zero", "zero_channel", "same_channels"]}.get(args.kind, [args.kind])
 
     qualifying = 0
@@ -143,6 +183,10 @@ def main():
             job = job_fields(build, kind)
             if kind == "random":
                 samples = random_samples(rng, build, job["num_virt"], job["num_snap"])
+            elif kind == "corner":
+                source, job["cw_count"], job["num_angles"] = corner[index % len(corner)]
+                sine = np.linspace(GRID_LOW, GRID_HIGH, build["codewords"])[source]
+                samples = source_samples(rng, sine, job["num_virt"], job["num_snap"])
             else:
                 samples = special_samples(kind, rng, build, job["num_virt"], job["num_snap"])
             result = hd_model.estimate(samples.astype(complex), codebook, job,

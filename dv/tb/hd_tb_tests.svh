@@ -1505,7 +1505,9 @@ string test_names[$] = '{
     "throughput_st",
     "stray",
     "progerr",
-    "random"
+    "random",
+    "format",
+    "corner"
 };
 
 `define HD_TB_TEST(name) \

@@ -788,6 +788,7 @@ module tb;
   `include "hd_tb_tests.svh"
   `include "hd_tb_tests_st.svh"
   `include "hd_tb_tests_random.svh"
+  `include "hd_tb_tests_data.svh"
 
   initial begin
     automatic string test_name = "smoke";

@@ -14,3 +14,5 @@ scene small fullscale 2 1 fullscale
 scene large fullscale 2 1 fullscale
 scene small rank 6 3 rank
 scene large rank 6 4 rank
+scene small corner 8 5 corner
+scene large corner 8 6 corner
