@@ -412,6 +412,31 @@ task automatic format_skip_limit();
   place_plain(2);
   data_wait("after the skip limit");
   check_stream(2, 1, "after the skip limit");
+
+  // five jobs poisoned before their fetch count as no more than the limit
+  edit = plain_edit();
+  edit.flip_byte = 40;
+  for (int j = 0; j < 5; j++) place_scene(3, edit, plain_edit());
+  place_plain(3);
+  place_plain(3);
+  data_wait("poisoned jobs above the limit");
+  check_stream(3, 1, "poisoned jobs above the limit");
+
+  // a RESYNC clears a skip count held at the limit, and any counter then commits
+  edit = plain_edit();
+  edit.flip_byte = 40;
+  for (int j = 0; j < 3; j++) place_scene(1, plain_edit(), edit);
+  data_wait("skip count before the resync");
+  check_stream(1, 1, "skip count before the resync");
+  reg_write(stream_reg(StreamSnap0 + 1, OffStreamCtrl), 32'h8000_0101);
+  data_snap[1].clear();
+  reg_check(stream_reg(StreamSnap0 + 1, OffStreamStatus), 32'h0, 32'h1FF_0000,
+            "skip count and valid after the resync");
+  snap_counter[1] = data_snap[1].reference - 16'h1234;
+  place_plain(1);
+  place_plain(1);
+  data_wait("after the resync");
+  check_stream(1, 1, "after the resync");
   reg_write(RegSkipLimit, 32'h10);
   for (int r = 0; r < 4; r++) begin
     data_desc[r].skip_limit = 16;
@@ -465,9 +490,11 @@ endtask
 bytes_t corner_words;
 
 task automatic start_codebook_object(int bank, bytes_t payload);
+  object_edit_t edit = plain_edit();
   bytes_t object;
-  int mark_offset;
-  object = build_object(stream_id(StreamCodebook), cb_counter, payload, CorruptNone, mark_offset);
+  edit.flags = 32'h5A5A_0001;
+  edit.tail = 1;
+  object = edited_object(stream_id(StreamCodebook), cb_counter, payload, edit);
   cb_counter++;
   mem.write_bytes(cb_addr(bank), object);
   reg_write(RegCbAddrLo, 32'(cb_addr(bank)));
@@ -477,8 +504,14 @@ endtask
 
 task automatic load_bank(int bank, hd_case_file source);
   corner_words = words_to_bytes(source.codebook);
+  mem.latency_min = 2000;
+  mem.latency_max = 2000;
   start_codebook_object(bank, corner_words);
+  reg_poll(RegBankStatus, 32'(3 << (2 * bank)), 32'(1 << (2 * bank)), 20_000, "bank LOADING");
+  mem.latency_min = 100;
+  mem.latency_max = 400;
   finish_codebook(bank, 1'b1);
+  reg_check(RegCbCmd, 32'(bank), 32'h4000_0003, "CB_CMD names the last bank");
 endtask
 
 // the strongest peak exactly as the model gives it, offsets included
@@ -565,10 +598,9 @@ endtask
 
 // a word with a single flip in one sample and a double flip in another reports one uncorrectable
 // read, and a job admitted with it that does not read the word finishes clean
-task automatic corner_ecc();
+task automatic corner_ecc(hd_scene scene);
   int codeword = Cfg.BankCodewords - 8;
   int address = WordsPerCodeword * codeword;
-  hd_scene scene = take_scene();
   hd_desc_t desc = scene_desc(scene);
   logic [15:0] index;
 
@@ -631,7 +663,8 @@ task automatic test_corner();
     check_corner(ring_of[i], index_of[i], corner_cases.scenes[i]);
   end
   w_x_check = 0;
-  corner_ecc();
+  // a zero channel gives a low rank, which the uncorrectable record must not show
+  corner_ecc(rank_cases.scenes[1]);
   corner_ecc_queued(corner_cases.scenes[1]);
 endtask
 
