@@ -198,7 +198,41 @@ accuracy    Peak indices and offsets over 2,000 random scenes                   
                                                                                                         S fail        S fail
 random      About 300 jobs mixing use cases 1 to 5 from the seed (see Random    Use cases 1 to 5, DR3,  V pass,       V pass,
             test)                                                               DR5                     S pass        S pass
+format      Inbound flags (codebook loads included), reserved descriptor        Object format, use      V pass,       V pass,
+            bytes, the unused bits of snap_addr_hi and bytes after the payload  case 2, DR2, DR3        S pass        S pass
+            are ignored, and header bytes changed after the CRC fail it.
+            Objects that fail several checks get the first code in the
+            specified order, and one with an AXI error raises the AXI read
+            source alone. SLVERR on the last snapshot beat. Counter jump and
+            age at 2^15 - 1 and 2^15, a jumped counter on an object that fails
+            its CRC, a wrap inside a window of 4 after RESYNC, the counter
+            check off, the skip count held at SKIP_LIMIT and capped for jobs
+            poisoned before their fetch, RESYNC clearing it, stream STATUS
+            after each step. V x L at the slot capacity with L at its maximum
+            and the smallest product above it, S at V - N + 1 with V above N,
+            descriptors that break two rules
+corner      Runs of 2, 3 and 4 equal codewords inside the codebook and at both  DR6, DR8, edge, use     V pass,       V pass,
+            ends, a run cut to 2 by cw_count, a run on a slope, two equal runs  case 4                  S pass        S pass
+            (lower index wins), a source past the end of the scored range: the
+            strongest peak, its offset and edge flag exactly as the model
+            gives them. The rank scenes with record data checked for X,
+            BANK_STATUS LOADING during a load. A single flip read by two jobs
+            is counted twice, a word with a single and a double flip reports
+            one uncorrectable read and poisons a low-rank job with rank and
+            flag cleared, a job admitted beside it that does not read the word
+            finishes clean, and a double flip read while a reload of the bank
+            waits behind the job leaves the load queued
 ==========  ==================================================================  ======================  ============  ============
+
+``format`` places every object itself, with the header fields, the flags,
+the bytes after the payload and the AXI response of each beat chosen per
+object, and predicts each fault code with the stream model of the reference
+model. ``corner`` loads bank 1 with the codebook of
+``dv/tests/cases/corner_BUILD.txt``, which ``hd_scene.py --kind corner``
+writes: runs of codewords there are copies of one codeword, so their scores
+are equal, and each scene has one source at 30 dB on such a run or past the
+end of its scored range. The model scores equal codewords once, so it sees
+the same plateaus.
 
 Bit flips through the RAM backdoor (use case 4) and the self-test are tested
 by ``reload`` and ``selftest`` (see Self-test, SECDED and codebook reload).
