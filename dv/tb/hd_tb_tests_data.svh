@@ -36,6 +36,9 @@ function automatic bytes_t edited_object(logic [31:0] data_id, logic [15:0] coun
   return object;
 endfunction
 
+// last beat of a scene's snapshot block, whose shape is the build's target job
+localparam int SnapLastBeat = (16 + 4 * Cfg.NumCh * (Cfg.NumCh == 16 ? 32 : 16) - 1) / BusBytes;
+
 // first failing check in the order AXI error, CRC, data ID, length; the counter comes last
 function automatic corrupt_e first_failure(object_edit_t edit);
   if (edit.error_beat >= 0) return CorruptReadError;
@@ -279,12 +282,14 @@ task automatic format_order();
   end
   data_wait("fault order");
 
-  // an AXI error hides every other fault of its object
-  for (int object = 0; object < 2; object++) begin
+  // an AXI error on the header beat or on the last beat hides every other fault of its object
+  for (int variant = 0; variant < 4; variant++) begin
+    int object = variant % 2;
     int ring = 2 + object;
+    int last_beat = (object == 0) ? 64 / BusBytes - 1 : SnapLastBeat;
     clear_faults();
     edit = plain_edit();
-    edit.error_beat = 0;
+    edit.error_beat = (variant < 2) ? 0 : last_beat;
     edit.flip_byte = 20;
     edit.id_xor = 32'h0000_0001;
     edit.length_delta = 4;
@@ -295,7 +300,9 @@ task automatic format_order();
     reg_read(RegFaultStatus, data);
     if ((data & 32'h3F) != 32'(1 << FsAxiRead)) begin
       fail($sformatf(
-           "AXI error with other faults: FAULT_STATUS %08x, expected only source %0d",
+           "AXI error on beat %0d of a %s with other faults: FAULT_STATUS %08x, expected only source %0d",
+           edit.error_beat,
+           object == 0 ? "descriptor" : "snapshot",
            data,
            FsAxiRead
            ));
@@ -305,7 +312,7 @@ task automatic format_order();
 
   // SLVERR on the last beat of a snapshot block poisons that job alone
   edit = plain_edit();
-  edit.error_beat = (16 + 4 * Cfg.NumCh * (Cfg.NumCh == 16 ? 32 : 16) - 1) / BusBytes;
+  edit.error_beat = SnapLastBeat;
   place_scene(1, plain_edit(), edit);
   place_plain(1);
   for (int r = 0; r < 4; r++) if (r != 1) place_plain(r);
@@ -596,6 +603,37 @@ task automatic corner_ecc_queued(hd_scene scene);
   check_rings_done();
 endtask
 
+// a load with an AXI error on a middle beat raises the AXI read source alone among the object checks
+task automatic corner_load_axi_error(hd_scene scene);
+  object_edit_t edit = plain_edit();
+  bytes_t object;
+  logic [15:0] index;
+  wait_quiet();
+  clear_faults();
+  edit.flip_byte = 100;
+  edit.id_xor = 32'h0000_0100;
+  edit.error_beat = 7;
+  object = edited_object(stream_id(StreamCodebook), cb_counter, corner_words, edit);
+  cb_counter++;
+  mem.write_bytes(cb_addr(1), object);
+  mem.set_read_error(cb_addr(1) + longint'(7 * BusBytes), AxiRespSlvErr);
+  reg_write(RegCbAddrLo, 32'(cb_addr(1)));
+  reg_write(RegCbAddrHi, 32'(cb_addr(1) >> 32));
+  reg_write(RegCbCmd, 32'h8000_0001);
+  finish_codebook(1, 1'b0);
+  reg_check(RegFaultStatus, 32'(1 << FsAxiRead) | 32'(1 << FsCbLoad), 32'h23F,
+            "load with an AXI error: sources");
+  submit_corner(0, scene, FaultBankInvalid, index);
+  wait_quiet();
+  clear_faults();
+  start_codebook_object(1, corner_words);
+  finish_codebook(1, 1'b1);
+  submit_corner(1, scene, FaultNone, index);
+  wait_quiet();
+  check_corner(1, index, scene);
+  check_rings_done();
+endtask
+
 // a word with a single flip in one sample and a double flip in another reports one uncorrectable
 // read, and a job admitted with it that does not read the word finishes clean
 task automatic corner_ecc(hd_scene scene);
@@ -666,6 +704,7 @@ task automatic test_corner();
   // a zero channel gives a low rank, which the uncorrectable record must not show
   corner_ecc(rank_cases.scenes[1]);
   corner_ecc_queued(corner_cases.scenes[1]);
+  corner_load_axi_error(corner_cases.scenes[1]);
 endtask
 
 `HD_TB_TEST(format)
