@@ -198,21 +198,21 @@ accuracy    Peak indices and offsets over 2,000 random scenes                   
                                                                                                         S fail        S fail
 random      About 300 jobs mixing use cases 1 to 5 from the seed (see Random    Use cases 1 to 5, DR3,  V pass,       V pass,
             test)                                                               DR5                     S pass        S pass
-format      Inbound flags (codebook loads included), reserved descriptor        Object format, use      V pass,       V pass,
-            bytes, the unused bits of snap_addr_hi and bytes after the payload  case 2, DR2, DR3        S pass        S pass
+format      Inbound flags (codebook loads included), reserved descriptor        Object format, use      V fail,       V fail,
+            bytes, the unused bits of snap_addr_hi and bytes after the payload  case 2, DR2, DR3        S fail        S fail
             are ignored, and header bytes changed after the CRC fail it.
             Objects that fail several checks get the first code in the
-            specified order, and one with an AXI error raises the AXI read
-            source alone. SLVERR on the last snapshot beat. Counter jump and
-            age at 2^15 - 1 and 2^15, a jumped counter on an object that fails
-            its CRC, a wrap inside a window of 4 after RESYNC, the counter
-            check off, the skip count held at SKIP_LIMIT and capped for jobs
-            poisoned before their fetch, RESYNC clearing it, stream STATUS
-            after each step. V x L at the slot capacity with L at its maximum
-            and the smallest product above it, S at V - N + 1 with V above N,
-            descriptors that break two rules
-corner      Runs of 2, 3 and 4 equal codewords inside the codebook and at both  DR6, DR8, edge, use     V pass,       V pass,
-            ends, a run cut to 2 by cw_count, a run on a slope, two equal runs  case 4                  S pass        S pass
+            specified order, and one with an AXI error on its header beat or
+            its last beat raises the AXI read source alone. SLVERR on the last
+            snapshot beat. Counter jump and age at 2^15 - 1 and 2^15, a jumped
+            counter on an object that fails its CRC, a wrap inside a window of
+            4 after RESYNC, the counter check off, the skip count held at
+            SKIP_LIMIT and capped for jobs poisoned before their fetch, RESYNC
+            clearing it, stream STATUS after each step. V x L at the slot
+            capacity with L at its maximum and the smallest product above it,
+            S at V - N + 1 with V above N, descriptors that break two rules
+corner      Runs of 2, 3 and 4 equal codewords inside the codebook and at both  DR6, DR8, edge, use     V fail,       V fail,
+            ends, a run cut to 2 by cw_count, a run on a slope, two equal runs  case 4                  S fail        S fail
             (lower index wins), a source past the end of the scored range: the
             strongest peak, its offset and edge flag exactly as the model
             gives them. The rank scenes with record data checked for X,
@@ -221,7 +221,8 @@ corner      Runs of 2, 3 and 4 equal codewords inside the codebook and at both  
             one uncorrectable read and poisons a low-rank job with rank and
             flag cleared, a job admitted beside it that does not read the word
             finishes clean, and a double flip read while a reload of the bank
-            waits behind the job leaves the load queued
+            waits behind the job leaves the load queued. A load with an AXI
+            error on a middle beat raises the AXI read and load sources alone
 ==========  ==================================================================  ======================  ============  ============
 
 ``format`` places every object itself, with the header fields, the flags,
