@@ -282,8 +282,10 @@ task automatic format_order();
   end
   data_wait("fault order");
 
-  // an AXI error on the header beat or on the last beat hides every other fault of its object
+  // an AXI error on the header beat hides every other fault of its object, one on the last beat
+  // only the CRC fault, because the header's faults were signalled before it
   for (int variant = 0; variant < 4; variant++) begin
+    logic [31:0] expected;
     int object = variant % 2;
     int ring = 2 + object;
     int last_beat = (object == 0) ? 64 / BusBytes - 1 : SnapLastBeat;
@@ -297,14 +299,18 @@ task automatic format_order();
     if (object == 0) place_scene(ring, edit, plain_edit());
     else place_scene(ring, plain_edit(), edit);
     data_wait("AXI error with other faults");
+    expected = 32'(1 << FsAxiRead);
+    if (edit.error_beat != 0) begin
+      expected |= 32'(1 << FsE2eCounter) | 32'(1 << FsE2eId) | 32'(1 << FsE2eLength);
+    end
     reg_read(RegFaultStatus, data);
-    if ((data & 32'h3F) != 32'(1 << FsAxiRead)) begin
+    if ((data & 32'h3F) != expected) begin
       fail($sformatf(
-           "AXI error on beat %0d of a %s with other faults: FAULT_STATUS %08x, expected only source %0d",
+           "AXI error on beat %0d of a %s with other faults: FAULT_STATUS %08x, expected %08x",
            edit.error_beat,
            object == 0 ? "descriptor" : "snapshot",
            data,
-           FsAxiRead
+           expected
            ));
     end
     place_plain(ring);
@@ -603,7 +609,7 @@ task automatic corner_ecc_queued(hd_scene scene);
   check_rings_done();
 endtask
 
-// a load with an AXI error on a middle beat raises the AXI read source alone among the object checks
+// a load with an AXI error on a middle beat raises no CRC fault, but its header's data ID fault stands
 task automatic corner_load_axi_error(hd_scene scene);
   object_edit_t edit = plain_edit();
   bytes_t object;
@@ -621,7 +627,7 @@ task automatic corner_load_axi_error(hd_scene scene);
   reg_write(RegCbAddrHi, 32'(cb_addr(1) >> 32));
   reg_write(RegCbCmd, 32'h8000_0001);
   finish_codebook(1, 1'b0);
-  reg_check(RegFaultStatus, 32'(1 << FsAxiRead) | 32'(1 << FsCbLoad), 32'h23F,
+  reg_check(RegFaultStatus, 32'(1 << FsAxiRead) | 32'(1 << FsCbLoad) | 32'(1 << FsE2eId), 32'h23F,
             "load with an AXI error: sources");
   submit_corner(0, scene, FaultBankInvalid, index);
   wait_quiet();
