@@ -71,7 +71,7 @@ Weaknesses
        state, so an unknown value inside the design does not show there. The
        top-level tests starting from X are run by hand only, and so are the
        unit testbenches in the team simulator. The last such run covered every
-       top-level test of both builds before the ``ctrl_*`` and ``data_*``
+       top-level test of both builds before the ``ctrl_*``, ``format`` and ``corner``
        tests were added, and no unknown value reached a control output or an
        accepted AXI or APB beat. The unit testbenches of hd_cond, hd_cov,
        hd_cb, hd_qr, hd_match, hd_axi, hd_jobs, hd_e2e and hd_safety were run

@@ -99,9 +99,10 @@ and their versions are listed in `tools/README.rst`.
 ## Version 1.0
 
 The ID register reads version 1.0, and every feature of the requirements is
-built. The release sign-off is not complete: the layout of hd_match and
-hd_cov and the equivalence proof of the small build's layout are missing
-(`doc/known_issues.rst`). The QR array works on 24-bit words where the
+built. The release sign-off is not complete: the large build passes its layout
+sign-off unit by unit, but the small build's layout failed detailed routing at
+the pins of one score RAM of hd_peak, and no layout of it has an equivalence
+proof (`doc/known_issues.rst`). The QR array works on 24-bit words where the
 requirements name 20-bit CORDIC cells, because 20-bit words cannot reach the
 accuracy target (numeric precision section of `doc/microarchitecture.rst`).
 The changes since the previous state of the repository are the 24-bit basis
@@ -109,7 +110,10 @@ and QR words with 22 micro-rotations and 20-bit Q^H rows, a RANK_FLOOR reset
 value of 0x10, an admission credit reset value of 5 in the small build,
 registered alive inputs, a self-test expiry that is taken when it meets an
 ST_INTERVAL write, the layout flow (`make pnr`), the gate-level test
-(`make gate`) and the `random` top-level test.
+(`make gate`), the `random` top-level test, a stage watchdog on the AXI
+manager, a CB_CMD write that no longer raises a programming error from a
+START bit on a lane without its strobe, and the `ctrl_*`, `format` and `corner`
+top-level tests written from the specification.
 
 ## Measured results
 
@@ -134,7 +138,7 @@ targets are those of the requirements.
 | Setup slack at 450 MHz with 150 ps held back for wires, synthesis estimate (ps) | 0 or more | +36 | +5 (units alone: `hd_qr` +5, `hd_match` +19, `hd_cov` +2) | `make synth`, `make synth-unit` |
 | Top-level tests from a random start state in the team simulator | all pass | every test but `accuracy` (offset target) | every test but `accuracy` (offset target) | `make test-4state` |
 | `frame` on the synthesized small netlist, four-state from X, control outputs known after reset | pass | pass | not run | `make gate` |
-| Layout at the WC and BC corners: routed, no DRC, no negative setup or hold slack, routed netlist equal to the RTL | all tops | whole: routed, 0 DRC, setup +313 / +1,144 ps and hold +52 / +23 ps at WC / BC; equivalence proof unfinished (missed) | unit by unit: 9 of 11 units pass and are proved equal; hd_match and hd_cov not laid out (missed) | `make pnr` |
+| Layout at the WC and BC corners: routed, no DRC, no negative setup or hold slack, routed netlist equal to the RTL | all tops | whole: 134 router DRC violations at one score RAM macro (missed); the first layout, of older RTL, routed clean with setup +313 / +1,144 ps and hold +52 / +23 ps at WC / BC but has no equivalence proof | unit by unit: 11 of 11 units pass and are proved equal; worst setup +102 / +1,001 ps and worst hold +7 / +15 ps at WC / BC | `make pnr` |
 
 The coverage figures come from the last full CI run, in which `e2e` failed on
 the large build on a testbench race (a second faulty descriptor raised the
@@ -152,10 +156,13 @@ in `doc/known_issues.rst`.
 
 `make pnr`, `make gate`, `make test-4state`, `make synth` and `make model`
 run outside CI, and the figures above are from their last runs. The large
-build's netlist is not simulated, and the unit testbenches run in the team
-simulator by hand only.The layouts of hd_qr and of the small build used the RTL
-before the shared adder cell `hd_add_split` was introduced, and the
-four-state and gate-level runs used it before the lane tree and accumulators
-of hd_match moved into that cell. `random` was added after the four-state
-run. The layout
-flow and its results are described in `syn/README.rst`.
+build's netlist is not simulated, and the unit testbenches and the top-level
+tests from X run in the team simulator by hand only. Every top-level test,
+the `ctrl_*`, `format` and `corner` tests included, was run from a random
+start state in the team simulator on the current RTL with the command of
+`make test-4state`, and the tests before those three groups were run from X
+as well, on the RTL before the AXI watchdog. `make gate` ran `frame` (and by
+hand `smoke`, `reset`, `e2e`, `alive` and `safe`) on the netlist before the
+AXI watchdog and the CB_CMD fix. The layout flow and its results, with the RTL commit of each layout,
+are described in `syn/README.rst`, and the commands of each tool are in
+`tools/`.
