@@ -101,7 +101,7 @@ Weaknesses
        four rings for 20 cycles. An unbounded proof did not converge.
    * - Timing
      - Synthesis figures are estimates before layout. With 150 ps held back
-       for wires, the whole builds meet 450 MHz by 36 ps (small) and 5 ps
+       for wires, the whole builds meet 450 MHz by 31 ps (small) and 3 ps
        (large), hd_qr alone by 5 ps and hd_cov by 2 ps (``make synth``,
        ``make synth-unit``). Synthesis trades spare time for area, so these
        say that the clock is met and little about margin, and its estimate

@@ -539,7 +539,10 @@ The netlist mode leaves out what needs the design's hierarchy:
 
 The netlist of the RTL in which the micro-rotations and the sums of hd_match
 use the shared adder cell (421,687 cells, 77,677 registers) passed every run
-below at seed 1. Its synthesis took 11 min 27 s.
+below at seed 1. Its synthesis took 11 min 27 s. The netlist of the current
+RTL, with the AXI watchdog and the CB_CMD fix (422,094 cells, 77,703
+registers), passed ``frame`` (``make gate``), and the other runs were not
+repeated on it.
 
 =======  ==============================================  =============
 Test     Result                                          Run time

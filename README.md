@@ -135,7 +135,7 @@ targets are those of the requirements.
 | Cover points of the test plan hit | all | 41 of 41 in each build | | `make coverage` |
 | Formal proofs (small build) | all pass | 22 of 22 proof tasks, the wrap witness failing as it must | | `make formal` |
 | Planted faults | all caught, at most 2 waived | 31 killed, 4 proved equivalent, 2 waived (37 rows) | | `make mutants` |
-| Setup slack at 450 MHz with 150 ps held back for wires, synthesis estimate (ps) | 0 or more | +36 | +5 (units alone: `hd_qr` +5, `hd_match` +19, `hd_cov` +2) | `make synth`, `make synth-unit` |
+| Setup slack at 450 MHz with 150 ps held back for wires, synthesis estimate (ps) | 0 or more | +31 | +3 (units alone: `hd_qr` +5, `hd_match` +19, `hd_cov` +2) | `make synth`, `make synth-unit` |
 | Top-level tests from a random start state in the team simulator | all pass | every test but `accuracy` (offset target) | every test but `accuracy` (offset target) | `make test-4state` |
 | `frame` on the synthesized small netlist, four-state from X, control outputs known after reset | pass | pass | not run | `make gate` |
 | Layout at the WC and BC corners: routed, no DRC, no negative setup or hold slack, routed netlist equal to the RTL | all tops | whole: 134 router DRC violations at one score RAM macro (missed); the first layout, of older RTL, routed clean with setup +313 / +1,144 ps and hold +52 / +23 ps at WC / BC but has no equivalence proof | unit by unit: 11 of 11 units pass and are proved equal; worst setup +102 / +1,001 ps and worst hold +7 / +15 ps at WC / BC | `make pnr` |
