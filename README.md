@@ -161,8 +161,8 @@ tests from X run in the team simulator by hand only. Every top-level test,
 the `ctrl_*`, `format` and `corner` tests included, was run from a random
 start state in the team simulator on the current RTL with the command of
 `make test-4state`, and the tests before those three groups were run from X
-as well, on the RTL before the AXI watchdog. `make gate` ran `frame` (and by
-hand `smoke`, `reset`, `e2e`, `alive` and `safe`) on the netlist before the
-AXI watchdog and the CB_CMD fix. The layout flow and its results, with the RTL commit of each layout,
-are described in `syn/README.rst`, and the commands of each tool are in
-`tools/`.
+as well, on the RTL before the AXI watchdog. `make gate` ran `frame` on the
+netlist of the current RTL, and `smoke`, `reset`, `e2e`, `alive` and `safe`
+were run by hand on the netlist before the AXI watchdog and the CB_CMD fix.
+The layout flow and its results, with the RTL commit of each layout, are
+described in `syn/README.rst`, and the commands of each tool are in `tools/`.
