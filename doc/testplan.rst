@@ -41,7 +41,8 @@ missing file, a failed test or a line it cannot parse. The points left out
 are listed with their reasons in ``dv/coverage_waivers.txt``.
 
 The testbench is lint clean under ``verilator --lint-only -Wall --timing`` with
-the file list of either build and ``--top-module tb``. The waivers at the top
+the RTL's lint configuration (``rtl/lint.vlt``), the file list of either build
+and ``--top-module tb``. The waivers at the top
 of each testbench file give their reason.
 
 Every test has a cycle watchdog (``+TIMEOUT``), and every APB access fails the

@@ -50,7 +50,7 @@ module hd_tb_cover #(
   assign apb_wdata = apb_req_i.pwdata;
   assign apb_rdata = apb_rsp_i.prdata;
 
-  function automatic logic [11:0] ring_reg(int ring, logic [11:0] offset);
+  function automatic logic [11:0] cover_ring_reg(int ring, logic [11:0] offset);
     return RegRingBase + 12'(ring) * RegRingStride + offset;
   endfunction
 
@@ -77,7 +77,9 @@ module hd_tb_cover #(
   hd_bank_state_e bank_seen[4];
   int load_bank;
   // low at the start, so the reset that opens every test is not counted in a phase
-  logic rst_seen = 1'b0;
+  logic rst_seen;
+
+  initial rst_seen = 1'b0;
 
   // events of this cycle
   logic ev_priority;
@@ -212,12 +214,12 @@ module hd_tb_cover #(
           bank_seen[load_bank] = BankInvalid;
         end
         for (int r = 0; r < NumRings; r++) begin
-          if (apb_addr == ring_reg(r, OffRingCtrl)) begin
+          if (apb_addr == cover_ring_reg(r, OffRingCtrl)) begin
             ring_enable[r]   = apb_wdata[0];
             ring_priority[r] = apb_wdata[6:4];
           end
-          if (apb_addr == ring_reg(r, OffDescCons)) next_index[r] = apb_wdata[15:0];
-          if (apb_addr == ring_reg(r, OffDescProd)) begin
+          if (apb_addr == cover_ring_reg(r, OffDescCons)) next_index[r] = apb_wdata[15:0];
+          if (apb_addr == cover_ring_reg(r, OffDescProd)) begin
             index = produced[r];
             while (index != apb_wdata[15:0] && 16'(apb_wdata[15:0] - index) < 16'h8000) begin
               if (!published_at[r].exists(int'(index))) published_at[r][int'(index)] = cycle;

@@ -60,8 +60,8 @@ always @(posedge clk) begin
   end
 end
 
-task automatic data_bring_up(int banks);
-  bring_up(banks, 4);
+task automatic data_bring_up(int bank_count);
+  bring_up(bank_count, 4);
   consumer_run = 1;
   for (int r = 0; r < 4; r++) begin
     data_desc[r] = new();
