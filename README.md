@@ -89,10 +89,10 @@ test, proof task and planted fault is a make job of its own, so `make ci`,
 `make test`, `make formal` and `make mutants` run them side by side within
 one budget of `nproc` jobs (`JOBS=N` or `make -jN` sets another), and the
 simulator's compiles and the equivalence proofs take their jobs from the same
-budget. The longest runs start first. The last full run of `.ci/run` took 34
-minutes on eight cores (it failed on the `e2e` race and the planted-fault
-rows that the shared adder cell changed, both mended after it). Each step writes its log under `build/`
-(`build/logs/test` for the tests), and `make ci` closes with one line per
+budget. The longest runs start first. The last full run of `.ci/run` took 46
+minutes on eight cores shared with a synthesis run, and passed. Each step
+writes its log under `build/` (`build/logs/test` for the tests), and
+`make ci` closes with one line per
 check and the report of any check that failed. The tools used for each step
 and their versions are listed in `tools/README.rst`.
 
@@ -131,7 +131,7 @@ targets are those of the requirements.
 | Matched offsets within 0.05 grid step, seed 1 / seed 2 | all | 3,069 of 3,070 / 3,097 of 3,100 (missed) | 2,789 of 2,791 / 2,728 of 2,729 (missed) | `make test`, `make -k accuracy SEED=2` |
 | Cycles from the offending beat to the fault pair, worst of the measured faults | 32 | 11 | 10 | `make test` (`e2e`, `stray`) |
 | QR initiation interval (cycles per basis) | 256 small, 512 large | 200 | 400 | `make test` (`unit-qr`) |
-| Line and branch coverage of the RTL, top-level tests | 90% each | 98.0% lines, 95.0% branches | 98.1% lines, 95.2% branches (without `e2e`, see below) | `make coverage` |
+| Line and branch coverage of the RTL, top-level tests | 90% each | 98.1% lines, 95.5% branches | 98.2% lines, 95.8% branches | `make coverage` |
 | Cover points of the test plan hit | all | 41 of 41 in each build | | `make coverage` |
 | Formal proofs (small build) | all pass | 22 of 22 proof tasks, the wrap witness failing as it must | | `make formal` |
 | Planted faults | all caught, at most 2 waived | 31 killed, 4 proved equivalent, 2 waived (37 rows) | | `make mutants` |
@@ -140,11 +140,9 @@ targets are those of the requirements.
 | `frame` on the synthesized small netlist, four-state from X, control outputs known after reset | pass | pass | not run | `make gate` |
 | Layout at the WC and BC corners: routed, no DRC, no negative setup or hold slack, routed netlist equal to the RTL | all tops | whole: 134 router DRC violations at one score RAM macro (missed); the first layout, of older RTL, routed clean with setup +313 / +1,144 ps and hold +52 / +23 ps at WC / BC but has no equivalence proof | unit by unit: 11 of 11 units pass and are proved equal; worst setup +102 / +1,001 ps and worst hold +7 / +15 ps at WC / BC | `make pnr` |
 
-The coverage figures come from the last full CI run, in which `e2e` failed on
-the large build on a testbench race (a second faulty descriptor raised the
-fault pair after the test had cleared it) and was left out of the large
-build's coverage. The test now waits for the records of both faulty objects,
-and it passes on both builds. The width choice of the QR array looked at
+The coverage, formal and planted-fault figures come from the last full run
+of `.ci/run`, which passed in 46 minutes on eight cores shared with a
+synthesis run, on the RTL of this version. The width choice of the QR array looked at
 seed-2 scenes of the small build
 as well as seed 1, so the seed-2 figures are not independent of it. The
 offset target is missed by one to three peaks per run, so `accuracy` fails on
