@@ -140,15 +140,14 @@ targets are those of the requirements.
 | `frame` on the synthesized small netlist, four-state from X, control outputs known after reset | pass | pass | not run | `make gate` |
 | Layout at the WC and BC corners: routed, no DRC, no negative setup or hold slack, routed netlist equal to the RTL | all tops | whole: 134 router DRC violations at one score RAM macro (missed); the first layout, of older RTL, routed clean with setup +313 / +1,144 ps and hold +52 / +23 ps at WC / BC but has no equivalence proof | unit by unit: 11 of 11 units pass and are proved equal; worst setup +102 / +1,001 ps and worst hold +7 / +15 ps at WC / BC | `make pnr` |
 
-The coverage, formal and planted-fault figures come from the last full run
-of `.ci/run`, which passed in 46 minutes on eight cores shared with a
-synthesis run, on the RTL of this version. The width choice of the QR array looked at
-seed-2 scenes of the small build
-as well as seed 1, so the seed-2 figures are not independent of it. The
-offset target is missed by one to three peaks per run, so `accuracy` fails on
-both builds. The misses are classified in the numeric precision section of
-`doc/microarchitecture.rst`, and they and every other open point are listed
-in `doc/known_issues.rst`.
+The coverage, formal and planted-fault figures come from the last full run of
+`.ci/run`, which passed in 46 minutes on eight cores shared with a synthesis
+run, on the RTL of this version. The width choice of the QR array looked at
+seed-2 scenes of the small build as well as seed 1, so the seed-2 figures are
+not independent of it. The offset target is missed by one to three peaks per
+run, so `accuracy` fails on both builds. The misses are classified in the
+numeric precision section of `doc/microarchitecture.rst`, and they and every
+other open point are listed in `doc/known_issues.rst`.
 
 ## Not run
 
