@@ -253,8 +253,7 @@ localparam int AliveStallClassBit = 2 * 12;
 
 task automatic clear_all_faults();
   for (int s = 0; s < 4; s++) reg_write(alive_reg(s, OffAliveStatus), 32'hF);
-  reg_write(RegFaultStatus, 32'h1F_FFFF);
-  reg_write(RegIrqStatus, 32'h10F);
+  clear_faults();
   repeat (8) @(posedge clk);
 endtask
 
