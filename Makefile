@@ -51,6 +51,7 @@ ci:
 	@rm -rf $(LOGS) $(BUILD)/formal/*.result $(BUILD)/mutants/*.verdict
 	+@$(MAKE) --no-print-directory -k -Otarget $(TESTBENCHES) || true
 	+@$(MAKE) --no-print-directory -k -Otarget ci-runs || true
+	@mkdir -p $(LOGS)
 	@status=0; \
 	for check in $(CHECKS); do \
 	  if $(MAKE) --no-print-directory -s report/$$check > $(LOGS)/$$check.report 2>&1; then \

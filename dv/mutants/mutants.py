@@ -189,6 +189,12 @@ def run_one(row, build, waived):
             pass
     with open(verdict_file(row), "w") as handle:
         handle.write(verdict + "\n")
+
+    # the copy and its simulator build take about half a gigabyte, so only the test log is kept
+    log = os.path.join(work, "mutant.log")
+    if os.path.exists(log):
+        shutil.move(log, os.path.join(ROOT, "build", "mutants", row["id"] + ".log"))
+    shutil.rmtree(work, ignore_errors=True)
     return verdict
 
 
