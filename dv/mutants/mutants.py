@@ -20,7 +20,8 @@ UNITS = ["jobs", "axi", "e2e", "cond", "cov", "qr", "cb", "match", "peak", "safe
 
 # shared cells that belong to one unit's draw
 FILE_UNITS = {"rtl/common/hd_secded_enc.sv": "cb", "rtl/common/hd_secded_dec.sv": "cb",
-              "rtl/common/hd_cordic_stage.sv": "qr", "rtl/common/hd_divider.sv": "peak"}
+              "rtl/common/hd_cordic_stage.sv": "qr", "rtl/common/hd_divider.sv": "peak",
+              "rtl/common/hd_add_split.sv": "match"}
 
 # fixed operator list, tried in this order on a drawn line
 OPERATORS = [
