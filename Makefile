@@ -30,15 +30,17 @@ endif
 endif
 
 # every step is a job of its own: tests, proof tasks and planted faults
-TEST_RUNS := $(addprefix test/,$(shell bash dv/regress.sh list))
+TESTS := $(shell bash dv/regress.sh list)
+TEST_RUNS := $(addprefix run/,$(TESTS))
 FORMAL_RUNS := $(addprefix formal/,$(shell bash formal/run.sh list))
 MUTANT_RUNS := $(addprefix mutant/,$(shell python3 dv/mutants/mutants.py list))
-MEASURE_RUNS := $(filter test/throughput-% test/throughput_st-% test/accuracy-%,$(TEST_RUNS))
-TOP_RUNS := $(filter-out test/unit-% $(MEASURE_RUNS),$(TEST_RUNS))
+MEASURE_RUNS := $(filter run/throughput-% run/throughput_st-% run/accuracy-%,$(TEST_RUNS))
+TOP_RUNS := $(filter-out run/unit-% $(MEASURE_RUNS),$(TEST_RUNS))
 TESTBENCHES := testbench/plain-small testbench/plain-large testbench/cov-small testbench/cov-large
 CHECKS := lint elab formal mutants test coverage
 
-.PHONY: ci-runs test-runs formal-runs mutant-runs $(TEST_RUNS) $(FORMAL_RUNS) $(MUTANT_RUNS) \
+.PHONY: ci-runs test-runs formal-runs mutant-runs $(TEST_RUNS) $(addprefix test/,$(TESTS)) \
+	$(FORMAL_RUNS) $(MUTANT_RUNS) \
 	$(TESTBENCHES) $(addprefix check/,$(CHECKS)) $(addprefix report/,$(CHECKS))
 
 # the testbenches of the top-level tests are built first with the whole budget, because most
@@ -95,8 +97,13 @@ test:
 
 test-runs: $(TEST_RUNS)
 
-$(TEST_RUNS): test/%:
+# run/NAME records the verdict for the report and succeeds, so that make test and make ci still
+# reach coverage and the report after a failed test, while test/NAME fails with its test
+$(TEST_RUNS): run/%:
 	@bash dv/regress.sh run $*
+
+$(addprefix test/,$(TESTS)): test/%: run/%
+	@bash dv/regress.sh verdict $*
 
 # each top-level test waits for the testbench of its build, with or without coverage, so that a
 # failed build is retried once and not by every test

@@ -31,8 +31,10 @@ is placed in ``build/cov/BUILD`` and writes one coverage file per test and
 seed. ``make test`` runs the top-level tests in that build, except the
 measurement tests (``throughput``, ``throughput_st`` and ``accuracy``), which
 run in the plain build. Each test is a make job of its own, with its log in
-``build/logs/test`` (``make test/accuracy-small`` runs one). The measurement
-tests start first because they take longest. ``dv/coverage.sh`` (``make coverage``) merges the files
+``build/logs/test`` (``make test/accuracy-small`` runs one and fails with it).
+``make test`` and ``make ci`` run every test to its verdict and fail in the
+report that follows. The measurement tests start first because they take
+longest. ``dv/coverage.sh`` (``make coverage``) merges the files
 of each build, runs any test whose file is missing or older than the sources,
 prints line and branch coverage of the files under ``rtl/`` per unit and in
 total, and lists every cover point with its hit count. It fails when either

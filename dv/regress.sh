@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
-# usage: regress.sh list | run NAME | report
-# make test runs each listed test as a job of its own and then the report.
+# usage: regress.sh list | run NAME | verdict NAME | report
+# make test runs each listed test as a job of its own and then the report. A run records its
+# verdict and succeeds, and verdict fails unless the recorded verdict is a pass.
 # Tests listed in doc/known_issues.rst are reported on their own line and do not fail the run.
 # Top-level tests run in the coverage build, so that make coverage can use their data,
 # except the measurement tests, which dv/run.sh runs in the plain build.
@@ -39,6 +40,15 @@ run() {
   echo "$verdict $name"
 }
 
+verdict() {
+  name=$1
+  verdict=$(cat "$logs/$name.result" 2> /dev/null)
+  if [ -z "$verdict" ]; then
+    echo "FAIL $name (did not run)"
+  fi
+  [ "$verdict" = PASS ]
+}
+
 report() {
   known=$(sed -n 's/^   \* - ``\([a-z0-9_-]*\)``.*/\1/p' doc/known_issues.rst)
   passed=0
@@ -70,9 +80,10 @@ report() {
 case ${1:-} in
   list) list ;;
   run) run "$2" ;;
+  verdict) verdict "$2" ;;
   report) report ;;
   *)
-    echo "usage: $0 list | run NAME | report" >&2
+    echo "usage: $0 list | run NAME | verdict NAME | report" >&2
     exit 2
     ;;
 esac
