@@ -226,12 +226,18 @@ def line(row, verdict, waived):
 
 def run(args):
     rows = [row for row in read_table() if not args.only or row["id"] in args.only]
+    unknown = set(args.only) - {row["id"] for row in rows}
+    if unknown:
+        sys.exit(f"no such rows: {' '.join(sorted(unknown))}")
     waived = read_waivers()
+    failed = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         verdicts = pool.map(lambda row: run_one(row, args.build, waived), rows)
         for row, verdict in zip(rows, verdicts):
-            print(line(row, verdict, waived)[0], flush=True)
-    return 0
+            text, ok = line(row, verdict, waived)
+            print(text, flush=True)
+            failed += not ok
+    return 1 if failed else 0
 
 
 def report():
