@@ -1,0 +1,15 @@
+[gold]
+read_slang -D SYNTHESIS -G Cfg=hd_pkg::HdCfgSmall gold/rtl/pkg/hd_pkg.sv gold/rtl/common/hd_fifo.sv gold/rtl/axi/hd_axi_wr.sv --top hd_axi_wr
+prep -top hd_axi_wr
+
+[gate]
+read_slang -D SYNTHESIS -G Cfg=hd_pkg::HdCfgSmall gate/rtl/pkg/hd_pkg.sv gate/rtl/common/hd_fifo.sv gate/rtl/axi/hd_axi_wr.sv --top hd_axi_wr
+prep -top hd_axi_wr
+
+[collect *]
+join *
+
+[strategy sby]
+use sby
+depth 10
+engine smtbmc bitwuzla
