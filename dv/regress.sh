@@ -1,13 +1,14 @@
 #!/usr/bin/env bash
-# usage: regress.sh list | run NAME | report
+# usage: regress.sh list | run NAME [SIMULATOR] | report [SIMULATOR [NAME...]]
 # make test runs each listed test as a job of its own and then the report.
 # Tests listed in doc/known_issues.rst are reported on their own line and do not fail the run.
 # Top-level tests run in the coverage build, so that make coverage can use their data,
 # except the measurement tests, which dv/run.sh runs in the plain build.
+# Another simulator runs the top-level tests only, with their logs in build/logs/SIMULATOR, and
+# its report covers the names given or else every top-level test.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
-logs=build/logs/test
 measurements="throughput throughput_st accuracy"
 
 list() {
@@ -23,16 +24,33 @@ list() {
   done
 }
 
+log_folder() {
+  if [ "$1" = verilator ]; then echo build/logs/test; else echo "build/logs/$1"; fi
+}
+
+# the names of one simulator's runs
+names() {
+  if [ "$1" = verilator ]; then list; else list | grep -v '^unit-'; fi
+}
+
 run() {
   name=$1
+  simulator=$2
   build=${name##*-}
   test=${name%-*}
+  logs=$(log_folder "$simulator")
   mkdir -p "$logs"
   rm -f "$logs/$name.result"
   if [[ $test == unit-* ]]; then
+    if [ "$simulator" != verilator ]; then
+      echo "FAIL $name (the unit tests run in verilator only)"
+      return 1
+    fi
     command=(bash "dv/unit/${test#unit-}/run.sh" "$build")
-  else
+  elif [ "$simulator" = verilator ]; then
     command=(env SEED=1 COVERAGE=1 bash dv/run.sh "$test" "$build")
+  else
+    command=(env SEED=1 bash dv/run.sh "$test" "$build" "$simulator")
   fi
   if "${command[@]}" > "$logs/$name.log" 2>&1; then verdict=PASS; else verdict=FAIL; fi
   echo "$verdict" > "$logs/$name.result"
@@ -40,11 +58,16 @@ run() {
 }
 
 report() {
+  simulator=$1
+  logs=$(log_folder "$simulator")
+  shift
+  chosen=("$@")
   known=$(sed -n 's/^   \* - ``\([a-z0-9_-]*\)``.*/\1/p' doc/known_issues.rst)
   passed=0
   listed=0
   unexpected=0
-  for name in $(list | sort); do
+  [ ${#chosen[@]} -gt 0 ] || mapfile -t chosen < <(names "$simulator")
+  for name in $(printf '%s\n' "${chosen[@]}" | sort); do
     verdict=$(cat "$logs/$name.result" 2> /dev/null)
     if [ "$verdict" = PASS ]; then
       passed=$((passed + 1))
@@ -69,10 +92,10 @@ report() {
 
 case ${1:-} in
   list) list ;;
-  run) run "$2" ;;
-  report) report ;;
+  run) run "$2" "${3:-verilator}" ;;
+  report) report "${2:-verilator}" "${@:3}" ;;
   *)
-    echo "usage: $0 list | run NAME | report" >&2
+    echo "usage: $0 list | run NAME [SIMULATOR] | report [SIMULATOR [NAME...]]" >&2
     exit 2
     ;;
 esac
