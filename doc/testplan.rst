@@ -130,8 +130,9 @@ Tests
 -----
 
 The status columns give the result at seed 1 in Verilator (V) and in the team
-simulator (S), on the current RTL. "S not run" marks a test
-that is new or changed since its last run in the team simulator.
+simulator four-state from X (S, ``make test-x``), on the current RTL. "S not
+run" marks a test that is new or changed since its last run in the team
+simulator.
 
 
 ==========  ==================================================================  ======================  ============  ============
@@ -211,7 +212,7 @@ accuracy    Peak indices and offsets over 2,000 random scenes                   
 random      About 300 jobs mixing use cases 1 to 5 from the seed (see Random    Use cases 1 to 5, DR3,  V pass,       V pass,
             test)                                                               DR5                     S pass        S pass
 format      Inbound flags (codebook loads included), reserved descriptor        Object format, use      V fail,       V fail,
-            bytes, the unused bits of snap_addr_hi and bytes after the payload  case 2, DR2, DR3        S fail        S fail
+            bytes, the unused bits of snap_addr_hi and bytes after the payload  case 2, DR2, DR3        S pass        S pass
             are ignored, and header bytes changed after the CRC fail it.
             Objects that fail several checks get the first code in the
             specified order, and one with an AXI error on its header beat or
@@ -224,7 +225,7 @@ format      Inbound flags (codebook loads included), reserved descriptor        
             capacity with L at its maximum and the smallest product above it,
             S at V - N + 1 with V above N, descriptors that break two rules
 corner      Runs of 2, 3 and 4 equal codewords inside the codebook and at both  DR6, DR8, edge, use     V fail,       V fail,
-            ends, a run cut to 2 by cw_count, a run on a slope, two equal runs  case 4                  S fail        S fail
+            ends, a run cut to 2 by cw_count, a run on a slope, two equal runs  case 4                  S pass        S pass
             (lower index wins), a source past the end of the scored range: the
             strongest peak, its offset and edge flag exactly as the model
             gives them. The rank scenes with record data checked for X,
@@ -325,7 +326,9 @@ throughput_st  The throughput run (2,000 jobs, reads of 100 to 400 cycles, write
 
 The three tests were run at seed 1 in Verilator (``dv/run.sh TEST BUILD``) on
 the RTL with the self-test, the SECDED code and the ECC registers. All three
-also pass in the team simulator (see Team simulator).
+also pass in the team simulator from X (see Team simulator), where
+``throughput_st`` gives 256.0817 and 512.5430 cycles per record with one and
+two self-tests passed.
 
 =============  ==============  ==============  ==========================================================
 Test           Small           Large           Result
@@ -415,7 +418,8 @@ order, edge flags and zero entries.
 The test was run at seeds 1 to 5 on both builds in Verilator
 (``SEED=n dv/run.sh random BUILD``) on the RTL with the 24-bit QR word and the
 registered alive inputs, and at seeds 6 to 30 as well, and at seed 1 on both
-builds in the team simulator from a random start state. Every run passed. The
+builds in the team simulator from a random start state and from X. Every run
+passed. The
 table gives the simulation time of one run, without the model build, on a
 loaded machine.
 
@@ -453,32 +457,45 @@ rate above the target plus 0.001 (two cycles over 2,000 jobs) fails.
 Team simulator
 --------------
 
-``make test-4state`` runs every test of ``dv/tests.txt`` in the team
-simulator. It starts the design in two states from a random state, so it runs
-the testbench and the design's assertions under a second scheduler but shows
-no unknown value inside the design. The same tests also run from X by hand,
-with the team simulator's netlist command (see ``tools/``) given to
-``dv/run.sh`` and ``NETLIST`` unset, which is the same command without the
-random start.
+Two targets run every top-level test of ``dv/tests.txt`` in the team
+simulator at seed 1, outside CI. ``make test-x`` starts the whole testbench
+and design four-state from X, so an unknown value that reaches a control
+output, an accepted AXI or APB beat or a record fails the test.
+``make test-random-start`` starts the design in two states from a random
+state, which runs the testbench and the design's assertions under a second
+scheduler but shows no unknown value inside the design. Each test is a make
+job of its own (``make -j2 test-x`` runs two at a time), and both targets
+close with the report of ``dv/regress.sh``. A test listed as failing in the
+known issues is reported as such and does not fail the target, and any other
+failure does. ``JOBS`` on the command line sets the job count of the
+measurement tests. Note that ``throughput_st`` needs more than 1,760 jobs in
+the small build and 880 in the large build, because the first self-test comes
+450,000 cycles after the start.
 
-On the RTL in which the micro-rotations and the sums of hd_match use the
-shared adder cell, every test passes on both builds at seed 1 in both modes,
+``make -j2 test-x`` was run on both builds on commit ad62098, first with
+``JOBS=200``, and the six measurement runs were then repeated with the
+default 2,000 jobs (``make -j2 x/throughput-small ...``). Every test passed
 except ``accuracy``, which misses its offset target exactly as in Verilator
-(one offset in the small build, two in the large). No unknown value reached a
-control output or an accepted beat. The measurement tests took the following
-times (``make test-4state`` and the runs from X).
+(3,069 of 3,070 offsets in the small build and 2,789 of 2,791 in the large
+build). With 200 jobs ``throughput_st`` failed on both builds because no
+self-test came due, and ``accuracy-large`` passed on its 200 scenes. No
+unknown value reached a control output, an accepted beat or a completed read,
+and no assertion failed. The rates at 2,000 jobs were 256.0000 and 512.0000
+cycles per record, with a worst latency of 1,573 and 2,662 cycles. The whole
+run took 23 minutes with two tests at a time on a shared machine with a load
+of about 40. The measurement runs at 2,000 jobs took the following times.
 
-=================  =============  =============  =============  =============
-Test               Small, random  Large, random  Small, from X  Large, from X
-=================  =============  =============  =============  =============
-``throughput``     33 s           262 s          89 s           208 s
-``throughput_st``  94 s           287 s          95 s           260 s
-``accuracy``       45 s           267 s          58 s           231 s
-=================  =============  =============  =============  =============
+=================  =============  =============
+Test               Small          Large
+=================  =============  =============
+``throughput``     62 s           144 s
+``throughput_st``  99 s           272 s
+``accuracy``       69 s           217 s
+=================  =============  =============
 
-The tests of one mode take about 28 minutes (random start) and 34 minutes
-(from X) one after the other on a shared machine, and about 20 minutes in two
-parallel loops.
+``make test-random-start`` was not run on this commit. In its last runs,
+with the same command, every top-level test of both builds passed but
+``accuracy``.
 
 An assertion whose consequent reads state that the engine reset clears
 carries ``!clear_i`` in its antecedent. ``disable iff`` reads the current
@@ -490,9 +507,13 @@ does not show this.
 Gate-level test
 ---------------
 
-``make gate`` runs ``frame`` on the synthesized netlist of the small build
-(top ``hd_doa_small`` in ``build/syn/hd_doa_small``), and synthesizes the
-small build first when the netlist is missing or older than the RTL. The
+``make gate`` runs the gate-level tests on the synthesized netlist of the
+small build (top ``hd_doa_small`` in ``build/syn/hd_doa_small``), and
+synthesizes the small build first when the netlist is missing or older than
+the RTL. The gate-level tests are ``frame``, ``smoke``, ``reset``, ``e2e``,
+``alive``, ``safe`` and every ``ctrl_*`` test of ``dv/tests.txt``, each a
+make job of its own with the report of ``dv/regress.sh`` at the end, and
+``GATE_TESTS`` on the command line names others. The
 simulator runs the netlist in four states from X, with the cell models of the
 PDK and their timing paths and checks off. The testbench is the top-level one
 with ``HD_NETLIST`` defined (file list ``dv/gate/hd_gate.f``). In that mode it
@@ -535,29 +556,41 @@ The netlist mode leaves out what needs the design's hierarchy:
 * the design's own assertions, which synthesis removes,
 * the checkers of the formal properties, which are bound into hd_cond, hd_cb,
   hd_e2e and hd_jobs,
-* the codebook backdoor (``flip_bit`` and ``peek``), so ``reload`` and
-  ``selftest`` fail in this mode.
+* the codebook backdoor (``flip_bit`` and ``peek``), so ``reload``,
+  ``selftest`` and ``corner`` fail in this mode.
 
-The netlist of the RTL in which the micro-rotations and the sums of hd_match
-use the shared adder cell (421,687 cells, 77,677 registers) passed every run
-below at seed 1. Its synthesis took 11 min 27 s. The netlist of the current
-RTL, with the AXI watchdog and the CB_CMD fix (422,094 cells, 77,703
-registers), passed ``frame`` (``make gate``), and the other runs were not
-repeated on it.
+The netlist of commit ad62098 (422,094 cells, 77,703 registers) passed every
+gate-level test at seed 1 (``make -j2 gate``). Its synthesis took 34 minutes
+and the 17 tests 26 minutes, two at a time, on a shared machine with a load
+of about 35.
 
-=======  ==============================================  =============
-Test     Result                                          Run time
-=======  ==============================================  =============
-frame    Pass, 16 records, 1 reset end checked           1 min 20 s
-smoke    Pass, 1 record, 2 reset ends checked            1 min 11 s
-reset    Pass, 60 records, 6 reset ends checked          3 min 18 s
-e2e      Pass, 73 records, 1 reset end checked           4 min 23 s
-alive    Pass, 9 records, 1 reset end checked            2 min 3 s
-safe     Pass, 16 records, 2 reset ends checked          5 min 35 s
-=======  ==============================================  =============
+=========================  ===================================  ==========
+Test                       Result                               Run time
+=========================  ===================================  ==========
+``frame``                  Pass, 16 records, 1 reset end        301 s
+``smoke``                  Pass, 1 record, 2 reset ends         259 s
+``reset``                  Pass, 60 records, 6 reset ends       316 s
+``e2e``                    Pass, 73 records, 1 reset end        245 s
+``alive``                  Pass, 9 records, 1 reset end         153 s
+``safe``                   Pass, 16 records, 2 reset ends       409 s
+``ctrl_regs``              Pass, 1 reset end                    8 s
+``ctrl_safety``            Pass, 5 records, 1 reset end         21 s
+``ctrl_alive``             Pass, 1 reset end                    10 s
+``ctrl_timer``             Pass, 1 reset end                    12 s
+``ctrl_rings``             Pass, 18 records, 1 reset end        163 s
+``ctrl_retry``             Pass, 30 records, 2 reset ends       404 s
+``ctrl_credit``            Pass, 26 records, 1 reset end        266 s
+``ctrl_engreset``          Pass, 10 records, 1 reset end        200 s
+``ctrl_watchdog``          Pass, 2 records, 1 reset end         176 s
+``ctrl_watchdog_write``    Pass, 2 records, 1 reset end         91 s
+``ctrl_st_admit``          Pass, 9 records, 1 reset end         76 s
+=========================  ===================================  ==========
 
-``make gate`` runs ``frame``. The other tests were run on the netlist by hand
-with ``NETLIST`` and ``CELL_MODELS`` set as the target sets them.
+The records column counts the records checked by the reference model, and
+the reset ends are those checked for unknown control outputs. The other
+top-level tests were not run on the netlist. ``reload``, ``selftest`` and
+``corner`` need the codebook backdoor, and the large build's netlist is not
+simulated.
 
 Coverage
 --------
