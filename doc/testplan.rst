@@ -468,9 +468,9 @@ job of its own (``make -j2 test-x`` runs two at a time), and both targets
 close with the report of ``dv/regress.sh``. A test listed as failing in the
 known issues is reported as such and does not fail the target, and any other
 failure does. ``JOBS`` on the command line sets the job count of the
-measurement tests. Note that ``throughput_st`` needs more than 1,760 jobs in
-the small build and 880 in the large build, because the first self-test comes
-450,000 cycles after the start.
+measurement tests. Note that ``throughput_st`` fails with fewer than about
+1,760 jobs in the small build and 880 in the large build, because its run
+must outlast the self-test interval of 450,000 cycles.
 
 ``make -j2 test-x`` was run on both builds on commit ad62098, first with
 ``JOBS=200``, and the six measurement runs were then repeated with the
