@@ -481,9 +481,9 @@ build). With 200 jobs ``throughput_st`` failed on both builds because no
 self-test came due, and ``accuracy-large`` passed on its 200 scenes. No
 unknown value reached a control output, an accepted beat or a completed read,
 and no assertion failed. The rates at 2,000 jobs were 256.0000 and 512.0000
-cycles per record, with a worst latency of 1,573 and 2,662 cycles. The whole
-run took 23 minutes with two tests at a time on a shared machine with a load
-of about 40. The measurement runs at 2,000 jobs took the following times.
+cycles per record, with a worst latency of 1,573 and 2,662 cycles. The run
+with ``JOBS=200`` took 23 minutes with two tests at a time on a shared
+machine with a load of about 40. The measurement runs at 2,000 jobs took the following times.
 
 =================  =============  =============
 Test               Small          Large
