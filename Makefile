@@ -18,14 +18,14 @@ GATE_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap
 
 all: ci
 
-JOBS ?= $(shell nproc)
+PARALLEL ?= $(shell nproc)
 LOGS := $(BUILD)/logs
 
-# the checks run their steps side by side within one budget of JOBS jobs unless make is given
+# the checks run their steps side by side within one budget of PARALLEL jobs unless make is given
 # -j, and the simulator's compiles and eqy join that budget through make's job server
 ifeq ($(filter -j%,$(MAKEFLAGS)),)
 ifneq ($(filter all ci ci-runs test test-runs formal formal-runs mutants mutant-runs,$(or $(MAKECMDGOALS),all)),)
-MAKEFLAGS += -j$(JOBS)
+MAKEFLAGS += -j$(PARALLEL)
 endif
 endif
 

@@ -87,7 +87,7 @@ CI runs `bash .ci/run`, which installs NumPy and SciPy when they are missing
 and runs `make ci` (lint, elab, formal, mutants, test and coverage). Every
 test, proof task and planted fault is a make job of its own, so `make ci`,
 `make test`, `make formal` and `make mutants` run them side by side within
-one budget of `nproc` jobs (`JOBS=N` or `make -jN` sets another), and the
+one budget of `nproc` jobs (`PARALLEL=N` or `make -jN` sets another), and the
 simulator's compiles and the equivalence proofs take their jobs from the same
 budget. The longest runs start first. The last full run of `.ci/run` took 46
 minutes on eight cores shared with a synthesis run, and passed. Each step
