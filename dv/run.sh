@@ -69,7 +69,7 @@ esac
 
 # the self-test object is the first scene, and its signature comes from the emulation
 case $test_name in
-  selftest | throughput_st)
+  selftest | throughput_st | random_full)
     st_scenes=dv/tests/cases/frame_$build.txt
     [ "$test_name" = throughput_st ] && st_scenes=$out/scenes_${test_name}_${jobs}_$seed.txt
     python3 dv/scripts/hd_fixed.py --scenes "$st_scenes" --out "$out/signature_${test_name}_$seed.txt"

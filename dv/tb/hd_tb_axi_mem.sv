@@ -60,6 +60,8 @@ module hd_tb_axi_mem #(
   int unsigned b_delay_max = 20;
   logic [1:0] read_error[longint unsigned];
   int write_errors[longint unsigned];
+  // response of the failing writes to an address, SLVERR when not given
+  logic [1:0] write_error_resp[longint unsigned];
   bit marked_beats[longint unsigned];
 
   // observations
@@ -342,7 +344,8 @@ module hd_tb_axi_mem #(
         record.resp  = AxiRespOkay;
         if (write_errors.exists(write.addr) && write_errors[write.addr] > 0) begin
           write_errors[write.addr]--;
-          record.resp = AxiRespSlvErr;
+          record.resp = write_error_resp.exists(write.addr) ? write_error_resp[write.addr] :
+              AxiRespSlvErr;
         end
         if (record.resp == AxiRespOkay) write_bytes(write.addr, record.data);
         records.push_back(record);

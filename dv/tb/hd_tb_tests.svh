@@ -1506,6 +1506,7 @@ string test_names[$] = '{
     "stray",
     "progerr",
     "random",
+    "random_full",
     "format",
     "corner"
 };

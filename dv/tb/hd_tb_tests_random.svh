@@ -30,6 +30,23 @@ bit random_busy = 0;
 bit traffic_hold = 0;
 logic [3:0] poisoned_rings = '0;
 
+// knobs and state of random_full
+bit random_full = 0;
+int random_retry = 3;
+logic [3:0] stopped_rings = '0;
+
+// periodic self-test of random_full, on bank 0
+bit st_active = 0;
+bit st_running = 0;
+int unsigned st_interval = 5000;
+longint unsigned st_started = 0;
+int unsigned st_expiries = 0;
+int unsigned st_segments = 0;
+int unsigned st_drops = 0;
+int unsigned st_passes = 0;
+int unsigned st_overruns = 0;
+int unsigned st_total = 0;
+
 // safety manager acknowledging every fault
 bit ack_run = 0;
 bit ack_busy = 0;
@@ -306,7 +323,8 @@ function automatic hd_random_job make_random_job(int ring, bit plain, bit alive)
   job.snap_kind = plain ? CorruptNone : random_corruption(8);
   job.desc_counter = desc_source[ring].pick(stream_window[StreamDesc0+ring], plain);
   job.snap_counter = snap_source[ring].pick(stream_window[StreamSnap0+ring], plain);
-  job.write_errors = (!plain && $urandom_range(99) < 6) ? $urandom_range(3, 1) : 0;
+  job.write_errors = (!plain && random_retry > 0 && $urandom_range(99) < 6) ?
+      $urandom_range(random_retry, 1) : 0;
   return job;
 endfunction
 
@@ -331,9 +349,25 @@ function automatic void note_source(int source, bit definite);
   if (definite) sources_definite |= 32'(1 << source);
 endfunction
 
+// A counter fault is signalled from the header beat, also on an object that fails another check,
+// unless that header beat itself returned an AXI error.
+function automatic bit counter_signalled(hd_stream_model stream, logic [15:0] counter,
+                                         corrupt_e kind, longint unsigned error_addr,
+                                         longint unsigned object_addr);
+  int skip = stream.skip;
+  logic [15:0] distance = counter - stream.reference;
+  if (kind == CorruptReadError && error_addr == object_addr) return 0;
+  if (!stream.valid) return 0;
+  if (stream.pending > 0) skip = min2(skip + stream.pending, stream.skip_limit);
+  return distance == 16'd0 || int'(distance) > stream.window + skip;
+endfunction
+
+int hidden_counter_faults = 0;
+
 function automatic void note_stream(hd_stream_model stream, int code, bit counter_fails);
   if (code != 0) note_source(fault_source(code), 1);
-  if (counter_fails) note_source(FsE2eCounter, 0);
+  if (counter_fails) note_source(FsE2eCounter, 1);
+  if (counter_fails && code != 2) hidden_counter_faults++;
   if (stream.resync) note_source(FsE2eResync, 1);
   if (stream.resync_maybe) note_source(FsE2eResync, 0);
   stream.resync = 0;
@@ -351,14 +385,24 @@ endfunction
 function automatic void predict_job(hd_random_job job);
   hd_expect expect_job = model.rings[job.ring].expected[int'(job.index)];
   bit counter_fails;
+  bit counter_fault;
   int code;
   logic [7:0] fault = FaultNone;
   bit bank_invalid = job.desc.bank < Cfg.NumBanks && bank_state[job.desc.bank] < 0;
+  corrupt_e kind = live_kind(job.desc_kind, job.desc_error_addr);
 
-  code = desc_stream[job.ring].check(job.desc_counter,
-                                     live_kind(job.desc_kind, job.desc_error_addr), counter_fails);
-  note_stream(desc_stream[job.ring], code, counter_fails);
+  counter_fault = counter_signalled(desc_stream[job.ring], job.desc_counter, kind,
+                                    job.desc_error_addr, job.desc_addr);
+  if (random_trace) begin
+    $display(
+        "trace %0d: ring %0d index %0d descriptor counter %0d, reference %0d valid %0d skip %0d",
+        cycle, job.ring, job.index, job.desc_counter, desc_stream[job.ring].reference,
+        desc_stream[job.ring].valid, desc_stream[job.ring].skip);
+  end
+  code = desc_stream[job.ring].check(job.desc_counter, kind, counter_fails);
+  note_stream(desc_stream[job.ring], code, counter_fault);
   mark_object(job.desc_addr, job.desc_beats, code);
+  if (counter_fault) mem.mark_beat(job.desc_addr);
   if (code != 0) fault = {4'h1, 4'(code)};
   else if (job.alive) fault = FaultAlive;
   else if (job.config_fault != FaultNone) fault = job.config_fault;
@@ -369,10 +413,13 @@ function automatic void predict_job(hd_random_job job);
     snap_stream[job.ring].pending++;
     mark_object(job.snap_addr, job.snap_beats, 0);
   end else begin
-    code = snap_stream[job.ring].check(
-        job.snap_counter, live_kind(job.snap_kind, job.snap_error_addr), counter_fails);
-    note_stream(snap_stream[job.ring], code, counter_fails);
+    kind = live_kind(job.snap_kind, job.snap_error_addr);
+    counter_fault = counter_signalled(snap_stream[job.ring], job.snap_counter, kind,
+                                      job.snap_error_addr, job.snap_addr);
+    code = snap_stream[job.ring].check(job.snap_counter, kind, counter_fails);
+    note_stream(snap_stream[job.ring], code, counter_fault);
     mark_object(job.snap_addr, job.snap_beats, code);
+    if (counter_fault) mem.mark_beat(job.snap_addr);
     if (code != 0) fault = {4'h2, 4'(code)};
   end
 
@@ -465,6 +512,8 @@ task automatic random_place(hd_random_job job);
   // record slot
   mem.write_errors.delete(record_addr);
   if (job.write_errors > 0) mem.write_errors[record_addr] = job.write_errors;
+  if (random_full)
+    mem.write_error_resp[record_addr] = $urandom_range(1) ? AxiRespSlvErr : AxiRespDecErr;
   writes_due[ring][int'(index%(1<<ring_size_log2[ring]))] = 1 + job.write_errors;
   first_due[ring][int'(index%(1<<ring_size_log2[ring]))]  = 1;
   if (random_trace) begin
@@ -517,7 +566,7 @@ endtask
 
 function automatic int free_ring();
   int choices[$];
-  for (int r = 0; r < 4; r++) if (!poisoned_rings[r]) choices.push_back(r);
+  for (int r = 0; r < 4; r++) if (!poisoned_rings[r] && !stopped_rings[r]) choices.push_back(r);
   return choices[$urandom_range(choices.size()-1)];
 endfunction
 
@@ -625,7 +674,9 @@ task automatic random_recover(bit full_reset);
     bank_state[0] = 0;
     if (bank_state[1] >= 0) load_codebook(1, 1'b1, CorruptNone, bank_state[1] == 1);
     for (int r = 0; r < 4; r++) program_ring(r);
+    if (random_full) st_setup();
   end
+  if (random_full) reg_write(RegRetry, 32'(random_retry));
   // sources from here on come from the jobs that run again and from later ones
   sources_possible |= sources_definite;
   sources_definite = '0;
@@ -652,7 +703,7 @@ task automatic hold_record_retry();
   longint unsigned start = cycle;
   int b_delay = mem.b_delay_max;
   if ($urandom_range(1)) return;
-  first.write_errors = 3;
+  first.write_errors = random_retry;
   second.write_errors = 0;
   mem.b_delay_max = 300;
   place_random(first);
@@ -680,6 +731,8 @@ task automatic engine_reset_event();
   access_after_service();
   reg_check(RegStatus, 32'h1, 32'h7, "STATUS after the engine reset");
   reg_check(RegProgError, 32'(prog_expected), 32'h7F, "PROG_ERROR kept by the engine reset");
+  // a busy self-test is dropped by the clear
+  if (st_running) st_drops++;
   random_recover(0);
   traffic_hold = 0;
 endtask
@@ -691,10 +744,14 @@ task automatic rst_event();
   pair_watch = 0;
   random_order_check = 0;
   $display("random: rst_ni at %0t with %0d reads outstanding", $time, mem.reads_outstanding);
+  // a pending or busy self-test is lost with the counts
+  if (st_running) st_drops++;
+  st_stop(0);
   reset_block(3);
   prog_expected = '0;
   for (int r = 0; r < 4; r++) done_expected[r] = 0;
   random_recover(1);
+  st_start();
   traffic_hold = 0;
 endtask
 
@@ -868,6 +925,8 @@ task automatic random_checkpoint(int round);
   logic [31:0] bank_expected = '0;
   longint unsigned start;
 
+  st_stop();
+  st_round_check(what);
   random_wait_records(400_000);
   start = cycle;
   while (!bus_quiet(1'b1) && cycle - start < 20_000) @(posedge clk);
@@ -920,7 +979,7 @@ task automatic random_checkpoint(int round);
     for (int s = 0; s < 2; s++) begin
       hd_stream_model stream = (s == 0) ? desc_stream[r] : snap_stream[r];
       int number = (s == 0) ? StreamDesc0 + r : StreamSnap0 + r;
-      logic [31:0] mask = (stream.pending == 0) ? 32'h1FF_FFFF : 32'h100_FFFF;
+      logic [31:0] mask = 32'h1FF_FFFF;
       logic [31:0] expected = {7'h0, stream.valid, 8'(stream.skip), stream.reference};
       if (!stream.valid) mask = 32'h100_0000;
       reg_check(stream_reg(number, OffStreamStatus), expected, mask, $sformatf(
@@ -941,6 +1000,324 @@ task automatic random_checkpoint(int round);
   prog_expected = '0;
   for (int r = 0; r < 4; r++) done_expected[r] = 0;
   ack_run = 1;
+endtask
+
+// self-test timer, with the expiries of each span counted from the host's writes
+task automatic st_setup();
+  st_program(cases.scenes[0], 0);
+  reg_write(RegStExpSig, selftest.signature);
+  reg_write(RegStInterval, st_interval);
+endtask
+
+task automatic st_start();
+  if (!st_active || st_running) return;
+  reg_write(RegStCtrl, 32'h1);
+  st_started = cycle;
+  st_running = 1;
+endtask
+
+task automatic st_stop(bit wait_idle = 1);
+  logic [31:0] pass, mismatch, skip, overrun;
+  if (!st_running) return;
+  reg_write(RegStCtrl, 32'h0);
+  st_running = 0;
+  st_expiries += int'((cycle - st_started) / st_interval);
+  st_segments++;
+  if (wait_idle) reg_poll(RegStStatus, 32'h3, 32'h0, 100_000, "self-test idle");
+  reg_read(RegStPass, pass);
+  reg_read(RegStMismatch, mismatch);
+  reg_read(RegStSkip, skip);
+  reg_read(RegStOverrun, overrun);
+  if (mismatch != 0 || skip != 0) begin
+    fail($sformatf("self-test under traffic: %0d mismatches and %0d skips", mismatch, skip));
+  end
+  if (pass != 0) reg_check(RegStLastSig, selftest.signature, '1, "ST_LAST_SIG under traffic");
+  st_passes += pass;
+  st_overruns += overrun;
+  reg_write(RegStPass, 32'h0);
+  reg_write(RegStMismatch, 32'h0);
+  reg_write(RegStSkip, 32'h0);
+  reg_write(RegStOverrun, 32'h0);
+endtask
+
+// Every expiry ends as a pass or an overrun. Each span may gain or lose one at its ends, and a
+// reset may drop the self-test in flight.
+task automatic st_round_check(string what);
+  int low, high;
+  if (!st_active) return;
+  low  = int'(st_expiries) - int'(st_segments) - int'(st_drops);
+  high = int'(st_expiries + st_segments);
+  $display("random: %s self-test %0d passes, %0d overruns for %0d expiries in %0d spans", what,
+           st_passes, st_overruns, st_expiries, st_segments);
+  if (int'(st_passes + st_overruns) < low || int'(st_passes + st_overruns) > high) begin
+    fail($sformatf(
+         "%s: %0d self-test passes and %0d overruns for %0d expiries",
+         what,
+         st_passes,
+         st_overruns,
+         st_expiries
+         ));
+  end
+  if (st_expiries >= 3 && st_passes == 0) fail($sformatf("%s: no self-test passed", what));
+  st_total += st_passes;
+  st_expiries = 0;
+  st_segments = 0;
+  st_drops = 0;
+  st_passes = 0;
+  st_overruns = 0;
+endtask
+
+// every placed job has its record, the bus is quiet and no self-test runs
+task automatic random_settle();
+  longint unsigned start;
+  hold_traffic();
+  random_wait_records(400_000);
+  start = cycle;
+  while (!bus_quiet(1'b1) && cycle - start < 20_000) @(posedge clk);
+  st_stop();
+endtask
+
+function automatic void set_fault(hd_random_job job, logic [7:0] fault);
+  hd_expect expect_job = model.rings[job.ring].expected[int'(job.index)];
+  job.fault = fault;
+  expect_job.fault = fault;
+  expect_job.scene = null;
+  expect_job.num_basis = 0;
+endfunction
+
+// A single flip in the first word of one codeword, read by the jobs of a stretch of traffic and
+// by the self-test. Whether a job poisoned before the match engine reads its codewords is not
+// specified, so such jobs widen the range.
+task automatic ecc_single_event();
+  int banks_loaded[$];
+  int bank;
+  int codeword;
+  int address;
+  int index;
+  int low = 0;
+  int high = 0;
+  int unsigned passes;
+  logic [15:0] first[4];
+  logic [31:0] corrected;
+  hd_random_job job;
+
+  for (int b = 0; b < 2; b++) if (bank_stable[b] && bank_state[b] >= 0) banks_loaded.push_back(b);
+  if (banks_loaded.size() == 0) return;
+  bank = banks_loaded[$urandom_range(banks_loaded.size()-1)];
+  codeword = ($urandom_range(1)) ? $urandom_range(7) : $urandom_range(Cfg.BankCodewords - 1);
+  address = codeword * WordsPerCodeword;
+  index = ($urandom_range(3) == 0) ? WordDataBits + $urandom_range(7 * Cfg.MatchElems - 1) :
+      $urandom_range(WordDataBits - 1);
+  random_settle();
+  $display("random: single flip of bit %0d in bank %0d word %0d", index, bank, address);
+  check_layout(bank, address, bank_state[bank] == 1);
+  flip_checked(bank, address, index);
+  for (int r = 0; r < 4; r++) first[r] = desc_prod[r];
+  passes = st_passes;
+  st_start();
+  traffic_hold = 0;
+
+  job = make_random_job(free_ring(), 1, 0);
+  job.desc.bank = 8'(bank);
+  job.content = bank_state[bank];
+  place_random(job);
+  for (int j = $urandom_range(6, 2); j > 0; j--) place_random(make_random_job(free_ring(), 0, 0));
+  repeat ($urandom_range(8000, 1000)) @(posedge clk);
+  random_settle();
+
+  // reads of the word
+  for (int r = 0; r < 4; r++) begin
+    for (logic [15:0] i = first[r]; i != desc_prod[r]; i++) begin
+      hd_random_job placed = random_jobs[r][int'(i)];
+      if (placed.desc.bank != bank || placed.config_fault != FaultNone ||
+          int'(placed.desc.cw_count) <= codeword) begin
+        continue;
+      end
+      if (placed.fault == FaultNone) low++;
+      if (placed.fault != FaultBankInvalid) high++;
+    end
+  end
+  if (bank == 0 && cases.scenes[0].cw_count > codeword) begin
+    low += int'(st_passes - passes);
+    high += int'(st_passes - passes);
+  end
+  reg_read(RegEccCorr, corrected);
+  $display("random: %0d corrected reads, %0d to %0d expected", corrected, low, high);
+  if (int'(corrected) < low || int'(corrected) > high) begin
+    fail($sformatf(
+         "single flip in bank %0d word %0d: ECC_CORR %0d, expected %0d to %0d",
+         bank,
+         address,
+         corrected,
+         low,
+         high
+         ));
+  end
+  reg_check(RegEccUncorr, 32'h0, '1, "ECC_UNCORR after a single flip");
+  if (corrected != 0) begin
+    reg_check(RegEccLast, ecc_location(bank, address, 0), EccLastMask,
+              "ECC_LAST after a single flip");
+  end
+  if (low > 0) note_source(FsEccCorr, 1);
+  else if (high > 0) note_source(FsEccCorr, 0);
+  flip_checked(bank, address, index);
+  reg_write(RegEccCorr, 32'h0);
+  st_start();
+  traffic_hold = 0;
+endtask
+
+// A double flip in one sample of bank 1. Two jobs of one ring are admitted together before the
+// first reaches the match engine, so both are judged on their own reads. A job admitted after the
+// first read finds the bank INVALID until it is reloaded.
+task automatic ecc_double_event();
+  int ring = free_ring();
+  hd_random_job first_job;
+  hd_random_job second_job;
+  int codeword;
+  int address;
+  int sample;
+  int low_bit;
+  int high_bit;
+  int poisoned = 1;
+  int index;
+  longint unsigned start;
+
+  if (!bank_stable[1]) return;
+  if (bank_state[1] < 0) reload_event();
+  if (bank_state[1] < 0) return;
+  bank_stable[1] = 0;
+  random_settle();
+
+  // no held-back counter and a clean commit on both streams, so that both jobs run
+  desc_source[ring].held = -1;
+  snap_source[ring].held = -1;
+  for (int tries = 0; tries < 4; tries++) begin
+    hd_random_job job = make_random_job(ring, 1, 0);
+    place_random(job);
+    if (job.fault == FaultNone) break;
+  end
+  random_settle();
+  first_job = make_random_job(ring, 1, 0);
+  first_job.desc.bank = 8'd1;
+  first_job.content = bank_state[1];
+  codeword = $urandom_range(int'(first_job.desc.cw_count) - 1);
+  address = codeword * WordsPerCodeword;
+  second_job = make_random_job(ring, 1, 0);
+  second_job.desc.bank = 8'd1;
+  second_job.content = bank_state[1];
+  if (codeword > 0 && $urandom_range(1)) begin
+    second_job.desc.cw_count = 16'($urandom_range(codeword, 1));
+    second_job.scene = null;
+  end
+  sample   = $urandom_range(Cfg.MatchElems - 1);
+  low_bit  = $urandom_range(30);
+  high_bit = $urandom_range(31, low_bit + 1);
+  $display("random: double flip in bank 1 word %0d, ring %0d jobs score %0d and %0d codewords",
+           address, ring, first_job.desc.cw_count, second_job.desc.cw_count);
+  check_layout(1, address, bank_state[1] == 1);
+  flip_checked(1, address, 32 * sample + low_bit);
+  flip_checked(1, address, 32 * sample + high_bit);
+
+  // both descriptors checked before admission opens, with credits and slots free
+  reg_write(RegCtrl, 32'h0);
+  reg_write(RegCredit, 32'h4);
+  place_random(first_job);
+  place_random(second_job);
+  if (first_job.fault != FaultNone) begin
+    fail($sformatf(
+         "ring %0d index %0d: double-flip job predicted with fault %02x",
+         ring,
+         first_job.index,
+         first_job.fault
+         ));
+  end
+  set_fault(first_job, FaultEccUncorr);
+  if (second_job.fault == FaultNone && int'(second_job.desc.cw_count) > codeword) begin
+    set_fault(second_job, FaultEccUncorr);
+    poisoned = 2;
+  end
+  note_source(FsEccUncorr, 1);
+  reg_poll(ring_reg(ring, OffRingStatus), 32'hF0, 32'h20, 100_000, "two descriptors prefetched");
+  reg_write(RegCtrl, 32'h1);
+  wait_admitted(ring, second_job.index);
+  st_start();
+  traffic_hold = 0;
+
+  start = cycle;
+  index = int'(second_job.index);
+  while (!model.rings[ring].accepted.exists(
+      index
+  )) begin
+    if (cycle - start > 200_000) begin
+      fail("records of the double-flip jobs missing");
+      break;
+    end
+    repeat (64) @(posedge clk);
+  end
+  reg_check(RegEccUncorr, 32'(poisoned), '1, "ECC_UNCORR after a double flip");
+  reg_check(RegEccLast, ecc_location(1, address, 1), EccLastMask, "ECC_LAST after a double flip");
+  reg_check(RegBankStatus, 32'h0, 32'hC, "bank 1 INVALID after an uncorrectable word");
+  bank_state[1]  = -1;
+  bank_stable[1] = 1;
+  for (int r = 0; r < 4; r++) bank_named[r][1] = 0;
+  reg_write(RegEccUncorr, 32'h0);
+
+  // a later job on bank 1, then a reload under traffic on bank 0, then a job reading the word
+  begin
+    hd_random_job job = make_random_job(free_ring(), 1, 0);
+    job.desc.bank = 8'd1;
+    place_random(job);
+  end
+  reload_event();
+  begin
+    hd_random_job job = make_random_job(free_ring(), 1, 0);
+    job.desc.bank = 8'd1;
+    job.content   = bank_state[1];
+    place_random(job);
+  end
+endtask
+
+// The record of one job meets an error on every write, so its ring stops. The other rings run on,
+// and the host recovers the stopped ring from its completion ring.
+task automatic retry_out_event();
+  int ring = free_ring();
+  hd_random_job job;
+  longint unsigned start;
+  int b_delay = mem.b_delay_max;
+  stopped_rings[ring] = 1'b1;
+  wait_placement_idle();
+  start = cycle;
+  while (model.rings[ring].accepted.size() < model.rings[ring].expected.size() ||
+         model.rings[ring].redo.size() > 0) begin
+    if (cycle - start > 400_000) begin
+      fail($sformatf("ring %0d: records missing before the retry test", ring));
+      break;
+    end
+    repeat (64) @(posedge clk);
+  end
+
+  // slow responses half the time, so that later records of the ring can land before the stop
+  if ($urandom_range(1)) mem.b_delay_max = 300;
+  job = make_random_job(ring, 1, 0);
+  job.write_errors = random_retry + 1;
+  place_random(job);
+  for (int j = $urandom_range(2); j > 0; j--) place_random(make_random_job(ring, 1, 0));
+  note_source(FsRecRetry, 1);
+  $display("random: ring %0d index %0d gets %0d write errors at RETRY %0d", ring, job.index,
+           job.write_errors, random_retry);
+  reg_poll(ring_reg(ring, OffRingStatus), 32'h3, 32'h2, 300_000, "ring stopped by its retries");
+  reg_check(ring_reg(ring, OffCplProd), 32'(job.index), 32'hFFFF, "CPL_PROD of the stopped ring");
+  reg_poll(ring_reg(ring, OffRingStatus), 32'h7, 32'h6, 100_000, "stopped ring idle");
+  mem.b_delay_max = b_delay;
+
+  // recovery from the host's scan
+  first_write_slot[ring] = -1;
+  random_recover_ring(ring);
+  if (host_cons[ring] != job.index) begin
+    fail($sformatf("ring %0d: scan resumes at %0d, not %0d", ring, host_cons[ring], job.index));
+  end
+  set_ring_priority(ring, ring_priority[ring]);
+  stopped_rings[ring] = 1'b0;
 endtask
 
 // round settings
@@ -966,11 +1343,12 @@ task automatic random_knobs();
            mem.latency_max, mem.aw_ready_percent, mem.w_ready_percent, stream_window);
 endtask
 
-task automatic test_random();
+task automatic random_run(bit full);
   int rounds = 12;
-  int jobs = 300;
+  int jobs = full ? 200 : 300;
   int engine_rounds[2];
   int rst_round;
+  int forced_rounds[3];
   void'($value$plusargs("JOBS=%d", jobs));
   rounds = (jobs + 24) / 25;
   random_trace = $test$plusargs("TRACE");
@@ -1009,6 +1387,23 @@ task automatic test_random();
   end
   reg_write(RegIrqEnable, 32'h10F);
   reg_write(RegCtrl, 32'h1);
+  // the self-test needs admission enabled
+  if (full) begin
+    random_full  = 1;
+    random_retry = $urandom_range(3, 1);
+    st_interval  = $urandom_range(8000, 1500);
+    reg_write(RegRetry, 32'(random_retry));
+    selftest = new();
+    st_place(cases.scenes[0]);
+    st_program(cases.scenes[0], 0);
+    st_learn("known answer");
+    reg_write(RegStInterval, st_interval);
+    // the first run of st_learn counts a mismatch
+    reg_write(RegStPass, 32'h0);
+    reg_write(RegStMismatch, 32'h0);
+    st_active = 1;
+    $display("random: RETRY %0d, self-test every %0d cycles on bank 0", random_retry, st_interval);
+  end
   consumer_run = 1;
   own_watch = 1;
   ack_run = 1;
@@ -1021,9 +1416,12 @@ task automatic test_random();
   engine_rounds[0] = $urandom_range(rounds - 2, 1);
   engine_rounds[1] = $urandom_range(rounds - 2, 1);
   rst_round = $urandom_range(rounds - 2, 1);
+  // each new event of random_full runs at least once
+  foreach (forced_rounds[i]) forced_rounds[i] = full ? $urandom_range(rounds - 1) : -1;
   for (int round = 0; round < rounds; round++) begin
     int events = $urandom_range(3, 1);
     random_knobs();
+    st_start();
     traffic_jobs_left = jobs / rounds;
     fork
       random_traffic();
@@ -1033,17 +1431,23 @@ task automatic test_random();
           if (round == rst_round) rst_event();
           else engine_reset_event();
         end
+        if (round == forced_rounds[0]) ecc_single_event();
+        if (round == forced_rounds[1]) ecc_double_event();
+        if (round == forced_rounds[2]) retry_out_event();
         for (int e = 0; e < events; e++) begin
           repeat ($urandom_range(4000, 200)) @(posedge clk);
           case ($urandom_range(
-              5
+              full ? 8 : 5
           ))
             0: reload_event();
             1: alive_event();
             2: refused_event();
             3: priority_event();
             4: pause_event();
-            default: refused_event();
+            5: refused_event();
+            6: ecc_single_event();
+            7: ecc_double_event();
+            default: retry_out_event();
           endcase
         end
       end
@@ -1075,7 +1479,22 @@ task automatic test_random();
     end
     foreach (tally[code]) line = {line, $sformatf(" %02x:%0d", code, tally[code])};
     $display("random: records by fault code%s", line);
+    $display("random: %0d counter faults behind another fault of their object",
+             hidden_counter_faults);
+  end
+  if (full) begin
+    $display("random: %0d self-tests passed under traffic", st_total);
+    if (st_total == 0) fail("no self-test passed under traffic");
   end
 endtask
 
+task automatic test_random();
+  random_run(0);
+endtask
+
+task automatic test_random_full();
+  random_run(1);
+endtask
+
 `HD_TB_TEST(random)
+`HD_TB_TEST(random_full)
