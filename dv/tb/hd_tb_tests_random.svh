@@ -1391,7 +1391,8 @@ task automatic random_run(bit full);
   if (full) begin
     random_full  = 1;
     random_retry = $urandom_range(3, 1);
-    st_interval  = $urandom_range(8000, 1500);
+    // half the seeds take an interval near the self-test's own latency, which gives overruns
+    st_interval  = $urandom_range(1) ? $urandom_range(1500, 600) : $urandom_range(8000, 1500);
     reg_write(RegRetry, 32'(random_retry));
     selftest = new();
     st_place(cases.scenes[0]);
