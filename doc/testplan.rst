@@ -210,6 +210,9 @@ accuracy    Peak indices and offsets over 2,000 random scenes                   
                                                                                                         S fail        S fail
 random      About 300 jobs mixing use cases 1 to 5 from the seed (see Random    Use cases 1 to 5, DR3,  V pass,       V pass,
             test)                                                               DR5                     S pass        S pass
+random_     About 200 jobs as in ``random``, with codebook bit flips, the       Use cases 1, 4 and 5,   V not run,    V not run,
+full        periodic self-test under traffic and record retries that run out   self-test, SECDED, DR5  S pass        S pass
+            (see Random test)
 format      Inbound flags (codebook loads included), reserved descriptor        Object format, use      V fail,       V fail,
             bytes, the unused bits of snap_addr_hi and bytes after the payload  case 2, DR2, DR3        S fail        S fail
             are ignored, and header bytes changed after the CRC fail it.
@@ -248,7 +251,8 @@ end of its scored range. The model scores equal codewords once, so it sees
 the same plateaus.
 
 Bit flips through the RAM backdoor (use case 4) and the self-test are tested
-by ``reload`` and ``selftest`` (see Self-test, SECDED and codebook reload).
+by ``reload`` and ``selftest`` (see Self-test, SECDED and codebook reload),
+and under random traffic by ``random_full``.
 
 Every test of ``dv/tests.txt`` runs on both builds. Sizes that depend on the
 build (slot capacity, the limits of N, Kb, K, L, V and cw_count, the bank
@@ -402,11 +406,15 @@ At the end of each round the test waits for every record and checks that
 every job has exactly one record with the predicted fault code, and that the
 sources read by the safety manager include every source the round must raise
 and none that it cannot raise. A counter fault behind another fault of the
-same object, and a skip count that fails again at its limit, may raise their
-source but need not. It then checks PROG_ERROR, IRQ_STATUS and the interrupt
-pins, STATUS, SAFE_STATUS, BANK_STATUS, ECC_CORR, ECC_UNCORR, ALIVE_STATUS,
-DESC_CONS, RING_STATUS, and the reference, valid flag and skip count of each
-descriptor and snapshot stream. Clean scene jobs are checked against the
+same object must raise its source, unless the object failed on an AXI error
+of its header beat, and the header beat of such an object is marked for the
+32-cycle check. A skip count that fails again at its limit may raise the
+resync source but need not, because the stream checks leave open whether
+staying at the limit counts as reaching it. The test then checks PROG_ERROR,
+IRQ_STATUS and the interrupt pins, STATUS, SAFE_STATUS, BANK_STATUS, ECC_CORR,
+ECC_UNCORR, ALIVE_STATUS, DESC_CONS, RING_STATUS, and the reference, valid
+flag and skip count of each descriptor and snapshot stream. The skip count
+does not yet hold the jobs poisoned before their snapshot read. Clean scene jobs are checked against the
 model's exponent and rank, every clean run of a scene on the same bank content
 must give the same record, and a scene that ran on both bank contents must
 mirror its peaks. Other clean jobs are checked for rank, low-rank flag, peak
@@ -425,6 +433,60 @@ Build    Seeds            Result           Simulation time per seed
 small    1 to 5           V pass           5 to 7 s
 large    1 to 5           V pass           14 to 18 s
 =======  ===============  ===============  =============================
+
+``random_full`` runs the same rounds with 200 jobs (``+JOBS``) and adds what
+``random`` leaves out. RETRY (1 to 3) and the self-test interval are drawn
+once. Half the seeds take an interval of 600 to 1,500 cycles, near the
+self-test's own latency, so that expiries also meet a pending or busy
+self-test, and the others take 1,500 to 8,000 cycles. Failing record writes
+end in SLVERR or DECERR at random. The self-test runs scene 0 of the case file
+on bank 0, and its signature comes from the emulation and is checked on the
+first run, as in ``selftest``. The timer runs through every round and stops
+only around the events below and at the end of the round, where the test waits
+for the self-test in flight. Every expiry must end as a pass or an overrun,
+within one per timer span and one per reset, no mismatch or skip may be
+counted, ST_LAST_SIG must equal the signature, and no record may be written
+for a self-test.
+
+Three events join the draw, and each also runs in one round drawn from the
+seed:
+
+* a single flip of a data or check bit in the first word of one codeword of
+  bank 0 or 1, made while the engine is idle, followed by traffic with at
+  least one clean job on that bank. ECC_CORR must count one read for every
+  clean job and every self-test that scores the codeword, plus at most one for
+  every poisoned job that names the bank, since the specification does not
+  say whether such a job reads the codebook. ECC_UNCORR must stay zero and
+  ECC_LAST must name the word,
+* a double flip in one sample of a bank 1 word. Two clean jobs of one ring on
+  bank 1 are checked before admission opens, so both are admitted before the
+  first reaches the match engine. The first scores the codeword and the second
+  scores it or stops short of it. Exactly the jobs that score it get code
+  0x42, ECC_UNCORR counts them, ECC_LAST names the word and bank 1 reads
+  INVALID. A later job on bank 1 gets 0x41, bank 1 is reloaded while the
+  traffic runs on bank 0, and a job on bank 1 follows the reload,
+* a record answered with an error on each of its RETRY + 1 writes, with up to
+  two clean jobs behind it on its ring and slow write responses half the time,
+  while the other rings run on. The ring must show STOPPED with ENABLE clear
+  and CPL_PROD at that record, and then IDLE. The host scan must resume at
+  that record. The host sets DESC_CONS, REC_COUNTER and CPL_HOST_CONS, resyncs
+  both streams and enables the ring, and every job from that record on must
+  end with exactly one good record.
+
+=======  ===============  ===============  =============================
+Build    Seeds            Result           Run time per seed
+=======  ===============  ===============  =============================
+small    1 to 8           S pass           23 to 36 s
+large    1 to 5           S pass           67 to 82 s
+=======  ===============  ===============  =============================
+
+These runs were made in the team simulator from a random start state
+(``SEED=n dv/run.sh random_full BUILD poppy``), and their times include the
+compile. ``random`` passed at the same time at seeds 1 to 3 (small) and 1 and 2
+(large). No Verilator run of ``random_full`` was made yet, because the
+Verilator model did not finish building on the loaded machine. Each new check
+was shown to fail once, on a scratch copy of the testbench with a wrong
+expectation.
 
 Results
 -------
