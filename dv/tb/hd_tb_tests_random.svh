@@ -35,6 +35,11 @@ bit random_full = 0;
 int random_retry = 3;
 logic [3:0] stopped_rings = '0;
 
+// objects of random_full that fail a second check, by address
+bit second_crc[longint unsigned];
+bit second_error[longint unsigned];
+int second_faults = 0;
+
 // periodic self-test of random_full, on bank 0
 bit st_active = 0;
 bit st_running = 0;
@@ -381,6 +386,42 @@ function automatic void mark_object(longint unsigned addr, int beats, int code);
   else if (code >= 2 && code <= 4) mem.mark_beat(addr);
 endfunction
 
+// A second fault on an object of random_full: a CRC error behind a bad data ID or length, or an
+// AXI error on any beat of an object that fails its CRC, data ID or length.
+function automatic void add_second_fault(corrupt_e kind, longint unsigned addr, int size,
+                                         longint unsigned error_addr);
+  second_crc.delete(addr);
+  second_error.delete(addr);
+  if (!random_full || kind == CorruptNone || kind == CorruptReadError) return;
+  if (kind != CorruptCrc && $urandom_range(2) == 0) begin
+    second_crc[addr] = 1;
+    second_faults++;
+    mem.flip_byte(addr + longint'(size - 1), 8'h01);
+  end
+  if ($urandom_range(3) == 0) begin
+    second_error[addr] = 1;
+    second_faults++;
+    mem.set_read_error(error_addr, $urandom_range(1) ? AxiRespSlvErr : AxiRespDecErr);
+  end
+endfunction
+
+// the check that names the fault, in the order AXI error, CRC, data ID, length, counter
+function automatic corrupt_e first_fault(corrupt_e kind, longint unsigned addr,
+                                         longint unsigned error_addr);
+  if (second_error.exists(addr) && mem.read_error.exists(error_addr)) return CorruptReadError;
+  if (kind != CorruptReadError && second_crc.exists(addr)) return CorruptCrc;
+  return kind;
+endfunction
+
+// a data ID or length fault behind a CRC error, or behind an AXI error after the header beat
+function automatic void note_header_fault(corrupt_e kind, corrupt_e first, longint unsigned addr,
+                                          longint unsigned error_addr);
+  if (first == kind || (first == CorruptReadError && error_addr == addr)) return;
+  if (kind != CorruptId && kind != CorruptLength) return;
+  note_source(kind == CorruptId ? FsE2eId : FsE2eLength, 1);
+  mem.mark_beat(addr);
+endfunction
+
 // fault prediction
 function automatic void predict_job(hd_random_job job);
   hd_expect expect_job = model.rings[job.ring].expected[int'(job.index)];
@@ -390,8 +431,9 @@ function automatic void predict_job(hd_random_job job);
   logic [7:0] fault = FaultNone;
   bit bank_invalid = job.desc.bank < Cfg.NumBanks && bank_state[job.desc.bank] < 0;
   corrupt_e kind = live_kind(job.desc_kind, job.desc_error_addr);
+  corrupt_e first = first_fault(kind, job.desc_addr, job.desc_error_addr);
 
-  counter_fault = counter_signalled(desc_stream[job.ring], job.desc_counter, kind,
+  counter_fault = counter_signalled(desc_stream[job.ring], job.desc_counter, first,
                                     job.desc_error_addr, job.desc_addr);
   if (random_trace) begin
     $display(
@@ -399,10 +441,11 @@ function automatic void predict_job(hd_random_job job);
         cycle, job.ring, job.index, job.desc_counter, desc_stream[job.ring].reference,
         desc_stream[job.ring].valid, desc_stream[job.ring].skip);
   end
-  code = desc_stream[job.ring].check(job.desc_counter, kind, counter_fails);
+  code = desc_stream[job.ring].check(job.desc_counter, first, counter_fails);
   note_stream(desc_stream[job.ring], code, counter_fault);
   mark_object(job.desc_addr, job.desc_beats, code);
   if (counter_fault) mem.mark_beat(job.desc_addr);
+  note_header_fault(kind, first, job.desc_addr, job.desc_error_addr);
   if (code != 0) fault = {4'h1, 4'(code)};
   else if (job.alive) fault = FaultAlive;
   else if (job.config_fault != FaultNone) fault = job.config_fault;
@@ -414,12 +457,14 @@ function automatic void predict_job(hd_random_job job);
     mark_object(job.snap_addr, job.snap_beats, 0);
   end else begin
     kind = live_kind(job.snap_kind, job.snap_error_addr);
-    counter_fault = counter_signalled(snap_stream[job.ring], job.snap_counter, kind,
+    first = first_fault(kind, job.snap_addr, job.snap_error_addr);
+    counter_fault = counter_signalled(snap_stream[job.ring], job.snap_counter, first,
                                       job.snap_error_addr, job.snap_addr);
-    code = snap_stream[job.ring].check(job.snap_counter, kind, counter_fails);
+    code = snap_stream[job.ring].check(job.snap_counter, first, counter_fails);
     note_stream(snap_stream[job.ring], code, counter_fault);
     mark_object(job.snap_addr, job.snap_beats, code);
     if (counter_fault) mem.mark_beat(job.snap_addr);
+    note_header_fault(kind, first, job.snap_addr, job.snap_error_addr);
     if (code != 0) fault = {4'h2, 4'(code)};
   end
 
@@ -489,6 +534,7 @@ task automatic random_place(hd_random_job job);
   if (job.snap_kind == CorruptReadError) begin
     mem.set_read_error(job.snap_error_addr, $urandom_range(1) ? AxiRespSlvErr : AxiRespDecErr);
   end
+  add_second_fault(job.snap_kind, block_addr, object.size(), job.snap_error_addr);
 
   // descriptor
   payload.delete();
@@ -508,6 +554,7 @@ task automatic random_place(hd_random_job job);
   if (job.desc_kind == CorruptReadError) begin
     mem.set_read_error(job.desc_error_addr, $urandom_range(1) ? AxiRespSlvErr : AxiRespDecErr);
   end
+  add_second_fault(job.desc_kind, slot_addr, object.size(), job.desc_error_addr);
 
   // record slot
   mem.write_errors.delete(record_addr);
@@ -1482,6 +1529,7 @@ task automatic random_run(bit full);
     $display("random: records by fault code%s", line);
     $display("random: %0d counter faults behind another fault of their object",
              hidden_counter_faults);
+    $display("random: %0d objects placed with a second fault", second_faults);
   end
   if (full) begin
     $display("random: %0d self-tests passed under traffic", st_total);
