@@ -439,14 +439,19 @@ large    1 to 5           V pass           14 to 18 s
 once. Half the seeds take an interval of 600 to 1,500 cycles, near the
 self-test's own latency, so that expiries also meet a pending or busy
 self-test, and the others take 1,500 to 8,000 cycles. Failing record writes
-end in SLVERR or DECERR at random. The self-test runs scene 0 of the case file
-on bank 0, and its signature comes from the emulation and is checked on the
-first run, as in ``selftest``. The timer runs through every round and stops
-only around the events below and at the end of the round, where the test waits
-for the self-test in flight. Every expiry must end as a pass or an overrun,
-within one per timer span and one per reset, no mismatch or skip may be
-counted, ST_LAST_SIG must equal the signature, and no record may be written
-for a self-test.
+end in SLVERR or DECERR at random. An object with a bad data ID or length also
+fails its CRC a third of the time, and an object with a bad CRC, data ID or
+length also gets an AXI error on a random beat a quarter of the time. The
+job's record must carry the code of the first check in the specified order,
+and the data ID or length source must still fire unless the AXI error came on
+the header beat. The self-test runs scene 0 of the case file on bank 0, and
+its signature comes from the emulation and is checked on the first run, as in
+``selftest``. The timer runs through every round and stops only around the
+events below and at the end of the round, where the test waits for the
+self-test in flight. Every expiry must end as a pass or an overrun, within one
+per timer span and one per reset, no mismatch or skip may be counted,
+ST_LAST_SIG must equal the signature, and no record may be written for a
+self-test.
 
 Three events join the draw, and each also runs in one round drawn from the
 seed:
