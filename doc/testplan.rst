@@ -481,15 +481,18 @@ seed:
 =======  ===============  ===============  =============================
 Build    Seeds            Result           Run time per seed
 =======  ===============  ===============  =============================
-small    1 to 8           S pass           23 to 36 s
-large    1 to 5           S pass           67 to 82 s
+small    1 to 8           S pass           18 to 33 s
+large    1 to 5           S pass           46 to 61 s
 =======  ===============  ===============  =============================
 
-These runs were made in the team simulator from a random start state
-(``SEED=n dv/run.sh random_full BUILD poppy``), and their times include the
-compile. ``random`` passed at the same time at seeds 1 to 3 (small) and 1 and 2
-(large). No Verilator run of ``random_full`` was made yet, because the
-Verilator model did not finish building on the loaded machine. Each new check
+These runs were made in the team simulator from a random start state (``SEED=n
+dv/run.sh random_full BUILD poppy``), and their times include the compile.
+``random`` passed at the same time at seeds 1 and 2 (small) and 1 (large). The
+current revision of ``random_full`` has not run in Verilator, because the
+Verilator model took about an hour to build on the loaded machine. The
+revision before the short self-test intervals and the objects with two faults
+passed at seeds 1 to 5 in the small build in Verilator, at 6 to 7 s per seed
+without the build, and ``random`` passed there at seeds 1 to 3. Each new check
 was shown to fail once, on a scratch copy of the testbench with a wrong
 expectation.
 
