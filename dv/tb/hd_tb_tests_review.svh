@@ -1,0 +1,88 @@
+// a codebook load started while the engine reset drains
+task automatic test_review_cb_drain();
+  hd_scene scene;
+  hd_desc_t desc;
+  int unsigned loads;
+  bring_up(2, 4);
+  consumer_run = 1;
+  wait_records(100_000);
+
+  // a descriptor read held for 3,000 cycles keeps the engine reset draining
+  mem.latency_min = 3000;
+  mem.latency_max = 3000;
+  submit_scene(0);
+  repeat (200) @(posedge clk);
+  if (mem.reads_outstanding == 0) fail("no read outstanding before the engine reset");
+  consumer_run = 0;
+  loads = cb_reads;
+  reg_write(RegCtrl, 32'h3);
+  start_codebook(1);
+  reg_check(RegStatus, 32'h4, 32'h5, "engine reset still draining after the load command");
+  reg_poll(RegStatus, 32'h5, 32'h1, 200_000, "engine reset");
+  mem.latency_min = 100;
+  mem.latency_max = 400;
+
+  reg_check(RegCbCmd, 32'h0, 32'h4000_0000, "load dropped by the engine reset");
+  reg_check(RegBankStatus, 32'h2, 32'hF, "bank of the dropped load INVALID");
+  if (cb_reads != loads) fail("the dropped load read its object");
+
+  // the bank of the dropped load is not selectable
+  recover_after_reset(0);
+  scene = take_scene();
+  desc  = scene_desc(scene);
+  desc.bank = 8'd1;
+  submit(1, desc, scene, FaultBankInvalid);
+  submit_scene(2);
+  wait_records(200_000);
+  check_rings_done();
+endtask
+
+// a stray R or B beat on the bus in the cycle of the engine clear
+task automatic review_stray_at_clear(bit on_write);
+  string what = on_write ? "stray B in the clear cycle" : "stray R in the clear cycle";
+  int unsigned sent;
+  bit seen = 0;
+  wait_records(100_000);
+  while (!bus_quiet(1'b1)) @(posedge clk);
+  wait_pair_idle();
+  reg_check(RegFaultStatus, 32'h0, 32'(1 << FsAxiStray), {what, ": stray source before"});
+  sent = mem.strays_sent;
+`ifndef HD_NETLIST
+  fork
+    begin
+      // the clear follows the first drain cycle in which the bus is idle
+      do @(negedge clk); while (!(dut.drain && !dut.clear && dut.axi_idle));
+      if (on_write) mem.stray_b = 1;
+      else mem.stray_r = 1;
+      @(negedge clk);
+      seen = dut.clear && (on_write ? axi_rsp.b_valid : axi_rsp.r_valid);
+    end
+  join_none
+`endif
+  reg_write(RegCtrl, 32'h3);
+  reg_poll(RegStatus, 32'h5, 32'h1, 10_000, "engine reset");
+  repeat (20) @(posedge clk);
+  if (!seen) fail({what, ": beat not on the bus in the clear cycle"});
+  if (mem.strays_sent != sent + 1) fail({what, ": beat not sent"});
+  reg_check(RegFaultStatus, 32'(1 << FsAxiStray), 32'(1 << FsAxiStray), {
+            what, ": stray source"});
+endtask
+
+task automatic test_review_stray_clear();
+  bring_up(1, 4);
+  consumer_run = 1;
+  for (int r = 0; r < 4; r++) submit_scene(r);
+  review_stray_at_clear(1'b0);
+  recover_after_reset(0);
+  for (int r = 0; r < 4; r++) submit_scene(r);
+  review_stray_at_clear(1'b1);
+  recover_after_reset(0);
+  for (int r = 0; r < 4; r++) submit_scene(r);
+  wait_records(200_000);
+  check_rings_done();
+endtask
+
+string review_test_names[$] = '{"review_cb_drain", "review_stray_clear"};
+
+`HD_TB_TEST(review_cb_drain)
+`HD_TB_TEST(review_stray_clear)
