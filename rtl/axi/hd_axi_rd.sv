@@ -280,7 +280,7 @@ module hd_axi_rd
       r_resp_q  <= '0;
       r_last_q  <= 1'b0;
     end else begin
-      r_valid_q <= r_valid_i && r_ready_o && !clear_i;
+      r_valid_q <= r_valid_i && r_ready_o;
       r_id_q    <= r_id_i;
       r_resp_q  <= r_resp_i;
       r_last_q  <= r_last_i;
@@ -363,11 +363,9 @@ module hd_axi_rd
       beat_valid_o <= 1'b0;
       beat_o       <= '0;
       rd_err_o     <= 1'b0;
-      stray_o      <= 1'b0;
     end else if (clear_i) begin
       beat_valid_o <= 1'b0;
       rd_err_o     <= 1'b0;
-      stray_o      <= 1'b0;
     end else begin
       beat_valid_o <= hit && !drain_i;
       beat_o.tag   <= hit_entry.tag;
@@ -375,8 +373,15 @@ module hd_axi_rd
       beat_o.last  <= hit_entry.cmd_last && burst_end;
       beat_o.err   <= beat_err;
       rd_err_o     <= hit && beat_err;
-      // a beat of no outstanding burst, or an R_LAST off the requested length
-      stray_o      <= (r_valid_q && !hit) || (hit && (r_last_q != burst_end));
+    end
+  end
+
+  // a beat of no outstanding burst, or an R_LAST off the requested length, also around the clear
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stray_o <= 1'b0;
+    end else begin
+      stray_o <= (r_valid_q && !hit) || (hit && (r_last_q != burst_end));
     end
   end
 

@@ -367,7 +367,7 @@ module hd_axi_wr
       b_id_q    <= '0;
       b_resp_q  <= '0;
     end else begin
-      b_valid_q <= b_valid_i && b_ready_o && !clear_i;
+      b_valid_q <= b_valid_i && b_ready_o;
       b_id_q    <= b_id_i;
       b_resp_q  <= b_resp_i;
     end
@@ -427,18 +427,24 @@ module hd_axi_wr
       done_valid_o <= 1'b0;
       done_o       <= '0;
       wr_err_o     <= 1'b0;
-      stray_o      <= 1'b0;
     end else if (clear_i) begin
       done_valid_o <= 1'b0;
       wr_err_o     <= 1'b0;
-      stray_o      <= 1'b0;
     end else begin
       done_valid_o <= b_hit && !b_retry && !drain_i;
       done_o.ring  <= slot_cmd_q[b_slot].ring;
       done_o.tag   <= slot_cmd_q[b_slot].tag;
       done_o.ok    <= !b_err;
       wr_err_o     <= b_hit && b_err;
-      stray_o      <= b_valid_q && !b_hit;
+    end
+  end
+
+  // a response of no outstanding write, also around the clear
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stray_o <= 1'b0;
+    end else begin
+      stray_o <= b_valid_q && !b_hit;
     end
   end
 
