@@ -82,7 +82,46 @@ task automatic test_review_stray_clear();
   check_rings_done();
 endtask
 
-string review_test_names[$] = '{"review_cb_drain", "review_stray_clear"};
+// a descriptor whose CRC fails on its last beat, with an engine reset written as that beat arrives
+task automatic test_review_crc_clear();
+  hd_scene scene;
+  int unsigned marks;
+  bring_up(1, 4);
+  consumer_run = 1;
+  for (int r = 0; r < 4; r++) submit_scene(r);
+  wait_records(200_000);
+  consumer_run = 0;
+  while (!bus_quiet(1'b1)) @(posedge clk);
+  wait_pair_idle();
+  mem.latency_min = 200;
+  mem.latency_max = 200;
+  scene = take_scene();
+  marks = mem.mark_count;
+  fork
+    begin
+      wait (mem.mark_count != marks);
+      reg_write(RegCtrl, 32'h3);
+    end
+    expect_pair(marks, "descriptor CRC on the beat before an engine reset");
+  join_none
+  submit(0, scene_desc(scene), scene, 8'h11, CorruptCrc);
+  wait (mem.mark_count != marks);
+  repeat (40) @(posedge clk);
+  reg_poll(RegStatus, 32'h5, 32'h1, 10_000, "engine reset");
+  reg_check(RegFaultStatus, 32'(1 << FsE2eCrc), 32'(1 << FsE2eCrc), "E2E CRC source");
+  mem.latency_min = 100;
+  mem.latency_max = 400;
+
+  // the descriptor is read again after the recovery and fails once more
+  wait_pair_idle();
+  recover_after_reset(0);
+  for (int r = 1; r < 4; r++) submit_scene(r);
+  wait_records(200_000);
+  check_rings_done();
+endtask
+
+string review_test_names[$] = '{"review_cb_drain", "review_stray_clear", "review_crc_clear"};
 
 `HD_TB_TEST(review_cb_drain)
 `HD_TB_TEST(review_stray_clear)
+`HD_TB_TEST(review_crc_clear)
