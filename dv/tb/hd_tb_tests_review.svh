@@ -29,7 +29,7 @@ task automatic test_review_cb_drain();
   // the bank of the dropped load is not selectable
   recover_after_reset(0);
   scene = take_scene();
-  desc  = scene_desc(scene);
+  desc = scene_desc(scene);
   desc.bank = 8'd1;
   submit(1, desc, scene, FaultBankInvalid);
   submit_scene(2);
@@ -64,8 +64,7 @@ task automatic review_stray_at_clear(bit on_write);
   repeat (20) @(posedge clk);
   if (!seen) fail({what, ": beat not on the bus in the clear cycle"});
   if (mem.strays_sent != sent + 1) fail({what, ": beat not sent"});
-  reg_check(RegFaultStatus, 32'(1 << FsAxiStray), 32'(1 << FsAxiStray), {
-            what, ": stray source"});
+  reg_check(RegFaultStatus, 32'(1 << FsAxiStray), 32'(1 << FsAxiStray), {what, ": stray source"});
 endtask
 
 task automatic test_review_stray_clear();
@@ -99,13 +98,13 @@ task automatic test_review_crc_clear();
   marks = mem.mark_count;
   fork
     begin
-      wait (mem.mark_count != marks);
+      while (mem.mark_count == marks) @(negedge clk);
       reg_write(RegCtrl, 32'h3);
     end
     expect_pair(marks, "descriptor CRC on the beat before an engine reset");
   join_none
   submit(0, scene_desc(scene), scene, 8'h11, CorruptCrc);
-  wait (mem.mark_count != marks);
+  while (mem.mark_count == marks) @(posedge clk);
   repeat (40) @(posedge clk);
   reg_poll(RegStatus, 32'h5, 32'h1, 10_000, "engine reset");
   reg_check(RegFaultStatus, 32'(1 << FsE2eCrc), 32'(1 << FsE2eCrc), "E2E CRC source");
