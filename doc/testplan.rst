@@ -348,15 +348,15 @@ level, and live in ``dv/tb/hd_tb_tests_review.svh``.
 ==================  ==============================================================  ============  ============
 Test                Checks                                                          Small         Large
 ==================  ==============================================================  ============  ============
-review_cb_drain     A codebook load started while an engine reset drains (a         V fail,       V fail,
+review_cb_drain     A codebook load started while an engine reset drains (a         V fail,       V not run,
                     descriptor read held for 3,000 cycles keeps it draining) is     S fail        S fail
                     dropped without reading its object, its bank reads INVALID
                     afterwards, and a job that names the bank gets the
                     bank-invalid code
-review_stray_clear  An R beat and then a B response with nothing outstanding, each  V pass,       V pass,
+review_stray_clear  An R beat and then a B response with nothing outstanding, each  V pass,       V not run,
                     on the bus in the cycle of the engine clear, raise the stray    S pass        S pass
                     AXI beat source
-review_crc_clear    A descriptor whose CRC fails on its last beat, with an engine   V fail,       V fail,
+review_crc_clear    A descriptor whose CRC fails on its last beat, with an engine   V fail,       V not run,
                     reset written as that beat arrives: the fault pair leaves idle  S fail        S fail
                     within 32 cycles of the beat and the E2E CRC source is set.
                     After the recovery the descriptor is read again and its job
