@@ -46,6 +46,7 @@ module hd_alive
     logic [GapW-1:0] gap_q;
     hd_alive_fault_t fault_q;
     logic [CountW-1:0] expected;
+    logic late;
     logic checked;
     logic stall;
     logic jump;
@@ -53,12 +54,14 @@ module hd_alive
     logic expiry;
     logic failed;
 
+    // a strobe in the cycle of the expiry belongs to the expiry and is not judged
     assign expected = last_count_q + cfg_i[s].increment;
-    assign checked = cfg_i[s].enable && armed_q && strobe_q[s];
+    assign late = gap_q > GapW'(cfg_i[s].win_max);
+    assign checked = cfg_i[s].enable && armed_q && strobe_q[s] && !late;
     assign stall = checked && (count_q[s] == last_count_q);
     assign jump = checked && !stall && (count_q[s] != expected);
     assign early = checked && (gap_q < GapW'(cfg_i[s].win_min));
-    assign expiry = cfg_i[s].enable && armed_q && (gap_q > GapW'(cfg_i[s].win_max));
+    assign expiry = cfg_i[s].enable && armed_q && late;
     assign failed = stall || jump || early || expiry;
 
     // the gap counter runs only while armed, so it never passes win_max + 1
@@ -101,6 +104,10 @@ module hd_alive
     assert property (@(posedge clk_i) disable iff (!rst_ni) armed_q && $stable(
         cfg_i[s].win_max
     ) |-> gap_q <= GapW'(cfg_i[s].win_max) + GapW'(1));
+
+    a_expiry_alone :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) fault_q.expiry |->
+        !(fault_q.stall || fault_q.jump || fault_q.early));
 
     a_fault_disarms :
     assert property (@(posedge clk_i) disable iff (!rst_ni) fault_q != '0 |-> !armed_q);
