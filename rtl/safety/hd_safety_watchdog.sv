@@ -48,10 +48,24 @@ module hd_safety_watchdog
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       clear_i |=> count_q == '0 && !tripped_q);
 
-    a_count_bound :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !over |=> count_q <= CountW'($past(
-        bound_i
-    )) + CountW'(1));
+    // the count stops at the first cycle over the bound, also when the bound is lowered. The
+    // previous cycle is kept in flops of its own because a lowered bound_i made $past() sample
+    // the new value in the simulator
+    logic [CountW-1:0] count_prev_q;
+    logic over_prev_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_prev_q <= '0;
+        over_prev_q  <= 1'b0;
+      end else begin
+        count_prev_q <= count_q;
+        over_prev_q  <= over;
+      end
+    end
+
+    a_count_stops :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) over_prev_q |-> count_q <= count_prev_q);
 `endif
   end
 
