@@ -245,7 +245,7 @@ also raises the programming error source.
 =====  ====================================================================
 Bit    Refused write
 =====  ====================================================================
-[3:0]  RING_SIZE, DESC_CONS or REC_COUNTER of ring r (bit r)
+[3:0]  RING_SIZE, DESC_CONS or REC_COUNTER of ring r (bit r), or RING_CTRL setting ENABLE while ring r is stopped
 [4]    CB_CMD with START while a load is queued or running
 [5]    A self-test setup register while a self-test is pending or busy
 [6]    A calibration coefficient of a set that an admitted job uses
@@ -310,10 +310,10 @@ Each ring has its registers at ``0x200 + 0x40 * r``.
 =======  ===============  ======  ======  =====================================================================
 Offset   Name             Access  Reset   Fields
 =======  ===============  ======  ======  =====================================================================
-+0x00    RING_CTRL        RW      0       [0] ENABLE, [6:4] PRIORITY (7 highest). Setting ENABLE clears STOPPED
++0x00    RING_CTRL        RW      0       [0] ENABLE, [6:4] PRIORITY (7 highest)
 +0x04    DESC_BASE_LO     RW      0       Descriptor ring address, bits 31:6 (bits 5:0 read 0)
 +0x08    DESC_BASE_HI     RW      0       [7:0] address bits 39:32
-+0x0C    RING_SIZE        RW      4       [3:0] log2 of the entry count, 1 to 15. Written only while disabled and idle
++0x0C    RING_SIZE        RW      4       [3:0] log2 of the entry count, 1 to 15. Written only while disabled, idle and with no descriptor prefetched
 +0x10    DESC_PROD        RW      0       [15:0] producer index
 +0x14    DESC_CONS        RW      0       [15:0] index of the next descriptor to admit. Written only while disabled and idle
 +0x18    CPL_BASE_LO      RW      0       Completion ring address, bits 31:6 (bits 5:0 read 0)
@@ -331,7 +331,11 @@ ring index i, where size is ``2^RING_SIZE`` for both rings. A write to
 DESC_CONS also sets CPL_PROD to the same value. RING_SIZE, DESC_CONS and
 REC_COUNTER take a write only while RING_CTRL.ENABLE is clear and
 RING_STATUS.IDLE is set, and refuse it otherwise (see register writes during
-operation). RING_STATUS.IDLE is set when no admitted job of the ring is
+operation). RING_SIZE is also refused while the ring holds a prefetched
+descriptor (RING_STATUS[7:4] not zero) or has a descriptor read outstanding,
+because those descriptors were read from the slots of the old size. A DESC_CONS
+write drops them, and a read that is still outstanding then completes on the bus
+and is discarded. RING_STATUS.IDLE is set when no admitted job of the ring is
 waiting for its record completion. RING_STATUS[7:4] counts checked descriptors
 waiting for admission. A ring has at most 16 records written and not yet passed by
 CPL_PROD, and record assembly for that ring waits beyond that. Forwarded
@@ -402,7 +406,9 @@ Calibration
 Coefficient v of set c is at ``0x800 + 0x100 * c + 4 * v`` for v below Vmax,
 reset 0x00004000: the real part in bits 15:0 and the imaginary part in bits
 31:16, both signed with 14 fraction bits. Other addresses from 0x800 to 0x9FF
-are undefined. A write to a set that an admitted job uses is refused.
+are undefined. A write to a set that an admitted job uses is refused. A write
+to an undefined address completes with ``pslverr`` as at any other undefined
+address, whatever set is in use, and never sets PROG_ERROR[6].
 
 Operation
 ---------
@@ -498,6 +504,13 @@ a done interrupt status bit of the ring is set whenever it advances. When the
 retries of a record run out, the ring stops: RING_STATUS.STOPPED is set,
 ENABLE is cleared, the record retries source fires, and no later record of that
 ring is written until the host recovers the ring.
+
+A stopped ring keeps its completion index at the failed record, so it cannot
+run again from where it stopped. While STOPPED is set, a RING_CTRL write that
+sets ENABLE is refused (PROG_ERROR[r]) and changes neither ENABLE nor PRIORITY.
+A DESC_CONS write, which the recovery makes once the ring is idle, clears
+STOPPED, and the ring can then be enabled. A RING_CTRL write that clears
+ENABLE is taken as usual. The engine reset also clears STOPPED.
 
 Stream checks
 ~~~~~~~~~~~~~
@@ -668,7 +681,8 @@ error source. Every other write takes effect as listed.
 ==============================================  ========================================================================
 Write                                           Outcome
 ==============================================  ========================================================================
-RING_SIZE, DESC_CONS, REC_COUNTER               Taken while the ring is disabled and idle, refused otherwise (PROG_ERROR[r])
+RING_SIZE, DESC_CONS, REC_COUNTER               Taken while the ring is disabled and idle (RING_SIZE also with no descriptor prefetched), refused otherwise (PROG_ERROR[r])
+RING_CTRL setting ENABLE                        Refused while the ring is stopped (PROG_ERROR[r])
 CB_CMD with START                               Refused while a load is queued or running (PROG_ERROR[4])
 Self-test setup registers                       Refused while a self-test is PENDING or BUSY (PROG_ERROR[5])
 Calibration coefficient                         Refused while an admitted job uses the set (PROG_ERROR[6])
@@ -677,8 +691,9 @@ DESC_BASE, CPL_BASE                             Used by the next descriptor read
 REC_DATA_ID                                     Used by records assembled after the write
 CB_ADDR_LO, CB_ADDR_HI                          Used by the next load. A queued or running load keeps its address
 CREDIT                                          At once. Admission waits until the credits in use fall below a lower limit. A new delay applies from the next credit return
-RANK_FRAC, RANK_FLOOR                           Copied into jobs admitted after the write
-WATCHDOG, RETRY, SKIP_LIMIT                     At once
+RANK_FRAC, RANK_FLOOR                           Copied whole into each job at its admission
+CPL_HOST_CONS, POISON_RINGS                     Used by admissions as given under contention
+WATCHDOG, RETRY, SKIP_LIMIT                     At once. A value lowered below a running count acts as given under contention
 Stream DATA_ID and CTRL                         Used by headers checked after the write. A header checked in the cycle of the write may see either value
 CTRL.ENG_RESET during an engine reset           No further effect. The running engine reset completes once, and ENABLE takes the written value
 ST_CTRL, ST_INTERVAL                            At once, as described under self-test
@@ -904,4 +919,15 @@ Engine reset and a codebook load                  A load that has not committed 
 DESC_CONS write during an engine reset            Taken by the usual rule, then cleared with the other ring positions when the engine reset ends
 RESYNC and an object of that stream in flight     An object whose header was checked before the RESYNC keeps that result. RESYNC wins over a table write in the same cycle
 Two rings of equal priority                       Round-robin, starting after the ring admitted last
+Admission and a write of a setting it reads       For CTRL.ENABLE, CREDIT, RANK_FRAC, RANK_FLOOR, RING_CTRL and POISON_RINGS, a job admitted in the cycle in which the write's ``pready`` is high, or later, uses the new value, and an earlier job the old one
+Admission and a CPL_HOST_CONS write               The room check uses the new value from the cycle after the write's ``pready``
+Arbitration and a PRIORITY write                  Arbitration is decided within one cycle from the PRIORITY values of that cycle, and the write leaves the round-robin order as it is
+Admission and a calibration write to its set      A job admitted up to the first cycle of the write's access phase makes the write refused. A job admitted later uses the new coefficient, because the write is in place before the job reads the set
+CB_CMD START and an admission naming that bank    A job admitted up to the cycle of the write's ``pready`` holds the bank and the load waits for it. From the next cycle a job naming the bank gets code 0x41
+RING_CTRL write and a stop of that ring           The stop wins. ENABLE is cleared and STOPPED set, and PRIORITY takes the written value
+RETRY lowered while a record is retried           A record already retried at least the new RETRY times is not retried again, so its next failed write stops the ring. A retry already queued is still written
+SKIP_LIMIT lowered below a skip count             The count is kept until the stream's next header beat, or the failed end of an object in flight, which caps it at the new limit and raises the resync source. A count equal to the new limit raises nothing, because the source is raised only when an object moves the count to the limit
+WATCHDOG lowered below a stage's stall count      The stage trips in the cycle of the write's ``pready`` and raises the stage watchdog source once for that hang
+RING_SIZE or REC_COUNTER during an engine reset   Taken by the usual rule and kept through the end of the engine reset. No record is written during the drain, so REC_COUNTER gives the counter of the ring's first record after it
+Self-test setup write during an engine reset      Refused while a self-test is PENDING or BUSY, as at any other time. The clear drops a BUSY self-test, so once the engine reset ends a write is taken unless one is PENDING
 ================================================  ====================================================================
