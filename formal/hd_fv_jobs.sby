@@ -69,6 +69,7 @@ hd_jobs_admit.sv
 hd_jobs_cbload.sv
 hd_jobs_rdmux.sv
 hd_jobs_rec.sv
+hd_jobs_ring_regs.sv
 hd_jobs_regs.sv
 hd_jobs.sv
 hd_fv_jobs_check.sv
@@ -85,6 +86,7 @@ hd_fv_ram_sp.sv
 ../rtl/jobs/hd_jobs_cbload.sv
 ../rtl/jobs/hd_jobs_rdmux.sv
 ../rtl/jobs/hd_jobs_rec.sv
+../rtl/jobs/hd_jobs_ring_regs.sv
 ../rtl/jobs/hd_jobs_regs.sv
 ../rtl/jobs/hd_jobs.sv
 hd_fv_jobs_check.sv

@@ -9,6 +9,7 @@ rtl/common/hd_secded_enc.sv
 rtl/common/hd_secded_dec.sv
 rtl/common/hd_divider.sv
 rtl/common/hd_crc32.sv
+rtl/jobs/hd_jobs_ring_regs.sv
 rtl/jobs/hd_jobs_regs.sv
 rtl/jobs/hd_jobs_ring.sv
 rtl/jobs/hd_jobs_check.sv

@@ -179,20 +179,9 @@ module hd_jobs_regs
   logic           [ NumStreams-1:0]       stream_cnt_en_q;
   logic           [ NumStreams-1:0]       resync_q;
 
-  logic           [   NumRings-1:0]       ring_enable_q;
-  logic           [   NumRings-1:0]       ring_stopped_q;
-  logic           [   NumRings-1:0][ 2:0] ring_prio_q;
-  logic           [   NumRings-1:0][31:6] desc_base_lo_q;
-  logic           [   NumRings-1:0][ 7:0] desc_base_hi_q;
-  logic           [   NumRings-1:0][ 3:0] ring_size_q;
-  logic           [   NumRings-1:0][15:0] desc_prod_q;
-  logic           [   NumRings-1:0][31:6] cpl_base_lo_q;
-  logic           [   NumRings-1:0][ 7:0] cpl_base_hi_q;
-  logic           [   NumRings-1:0][15:0] cpl_host_cons_q;
-  logic           [   NumRings-1:0][31:0] rec_data_id_q;
-  logic           [   NumRings-1:0]       cons_wr_q;
-  logic           [   NumRings-1:0]       counter_wr_q;
-  logic           [           15:0]       position_wdata_q;
+  logic           [           31:0]       ring_rdata;
+  logic                                   ring_addr_ok;
+  logic                                   ring_read_only;
 
   // access phase capture
   assign accept = apb_req_i.psel && apb_req_i.penable && !acc_q && !fwd_wait_q && !pready_q;
@@ -290,36 +279,9 @@ module hd_jobs_regs
           default: addr_ok = 1'b0;
         endcase
       end else if (in_ring) begin
-        addr_ok = 1'b1;
-        unique case (ring_offset)
-          OffRingCtrl[5:0]: rdata = {25'b0, ring_prio_q[ring], 3'b0, ring_enable_q[ring]};
-          OffDescBaseLo[5:0]: rdata = {desc_base_lo_q[ring], 6'b0};
-          OffDescBaseHi[5:0]: rdata = {24'b0, desc_base_hi_q[ring]};
-          OffRingSize[5:0]: rdata = {28'b0, ring_size_q[ring]};
-          OffDescProd[5:0]: rdata = {16'b0, desc_prod_q[ring]};
-          OffDescCons[5:0]: rdata = {16'b0, desc_cons_i[ring]};
-          OffCplBaseLo[5:0]: rdata = {cpl_base_lo_q[ring], 6'b0};
-          OffCplBaseHi[5:0]: rdata = {24'b0, cpl_base_hi_q[ring]};
-          OffCplHostCons[5:0]: rdata = {16'b0, cpl_host_cons_q[ring]};
-          OffCplProd[5:0]: begin
-            rdata = {16'b0, cpl_prod_i[ring]};
-            read_only = 1'b1;
-          end
-          OffRecDataId[5:0]: rdata = rec_data_id_q[ring];
-          OffRecCounter[5:0]: rdata = {16'b0, rec_counter_i[ring]};
-          OffRingStatus[5:0]: begin
-            rdata = {
-              26'b0,
-              ring_held_i[ring],
-              1'b0,
-              ring_idle_i[ring],
-              ring_stopped_q[ring],
-              ring_enable_q[ring]
-            };
-            read_only = 1'b1;
-          end
-          default: addr_ok = 1'b0;
-        endcase
+        rdata = ring_rdata;
+        addr_ok = ring_addr_ok;
+        read_only = ring_read_only;
       end
     end
   end
@@ -435,7 +397,7 @@ module hd_jobs_regs
   end
 
   // writes that meet running state, recorded in PROG_ERROR
-  assign ring_busy = ring_enable_q[ring] || !ring_idle_i[ring];
+  assign ring_busy = ring_enable_o[ring] || !ring_idle_i[ring];
 
   always_comb begin
     prog_refused = '0;
@@ -549,60 +511,36 @@ module hd_jobs_regs
   end
 
   // ring registers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ring_enable_q <= '0;
-      ring_stopped_q <= '0;
-      ring_prio_q <= '0;
-      desc_base_lo_q <= '0;
-      desc_base_hi_q <= '0;
-      ring_size_q <= {NumRings{4'd4}};
-      desc_prod_q <= '0;
-      cpl_base_lo_q <= '0;
-      cpl_base_hi_q <= '0;
-      cpl_host_cons_q <= '0;
-      rec_data_id_q <= '0;
-      cons_wr_q <= '0;
-      counter_wr_q <= '0;
-      position_wdata_q <= '0;
-    end else begin
-      cons_wr_q <= '0;
-      counter_wr_q <= '0;
-      if (local_write && in_ring) begin
-        position_wdata_q <= wdata[15:0];
-        unique case (ring_offset)
-          OffRingCtrl[5:0]: begin
-            ring_enable_q[ring] <= wdata[0];
-            ring_prio_q[ring]   <= wdata[6:4];
-            if (wdata[0] && !ring_enable_q[ring]) ring_stopped_q[ring] <= 1'b0;
-          end
-          OffDescBaseLo[5:0]: desc_base_lo_q[ring] <= wdata[31:6];
-          OffDescBaseHi[5:0]: desc_base_hi_q[ring] <= wdata[7:0];
-          OffRingSize[5:0]: ring_size_q[ring] <= wdata[3:0];
-          OffDescProd[5:0]: desc_prod_q[ring] <= wdata[15:0];
-          OffDescCons[5:0]: cons_wr_q[ring] <= 1'b1;
-          OffCplBaseLo[5:0]: cpl_base_lo_q[ring] <= wdata[31:6];
-          OffCplBaseHi[5:0]: cpl_base_hi_q[ring] <= wdata[7:0];
-          OffCplHostCons[5:0]: cpl_host_cons_q[ring] <= wdata[15:0];
-          OffRecDataId[5:0]: rec_data_id_q[ring] <= wdata;
-          OffRecCounter[5:0]: counter_wr_q[ring] <= 1'b1;
-          default: ;
-        endcase
-      end
-
-      // a failed record stops its ring, and the engine clear returns every ring to reset
-      for (int r = 0; r < NumRings; r++) begin
-        if (ring_stop_i[r]) begin
-          ring_enable_q[r]  <= 1'b0;
-          ring_stopped_q[r] <= 1'b1;
-        end
-      end
-      if (clear_q) begin
-        ring_enable_q  <= '0;
-        ring_stopped_q <= '0;
-      end
-    end
-  end
+  hd_jobs_ring_regs u_ring_regs (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (clear_q),
+      .write_i         (local_write && in_ring),
+      .ring_i          (ring),
+      .offset_i        (ring_offset),
+      .wdata_i         (wdata),
+      .rdata_o         (ring_rdata),
+      .addr_ok_o       (ring_addr_ok),
+      .read_only_o     (ring_read_only),
+      .ring_enable_o   (ring_enable_o),
+      .ring_stopped_o  (ring_stopped_o),
+      .ring_prio_o     (ring_prio_o),
+      .desc_base_o     (desc_base_o),
+      .ring_size_o     (ring_size_o),
+      .desc_prod_o     (desc_prod_o),
+      .cpl_base_o      (cpl_base_o),
+      .cpl_host_cons_o (cpl_host_cons_o),
+      .rec_data_id_o   (rec_data_id_o),
+      .cons_wr_o       (cons_wr_o),
+      .counter_wr_o    (counter_wr_o),
+      .position_wdata_o(position_wdata_o),
+      .desc_cons_i     (desc_cons_i),
+      .cpl_prod_i      (cpl_prod_i),
+      .rec_counter_i   (rec_counter_i),
+      .ring_idle_i     (ring_idle_i),
+      .ring_held_i     (ring_held_i),
+      .ring_stop_i     (ring_stop_i)
+  );
 
   // outputs
   always_comb begin
@@ -610,10 +548,6 @@ module hd_jobs_regs
       stream_cfg_o[s].data_id = stream_id_q[s];
       stream_cfg_o[s].window  = stream_window_q[s];
       stream_cfg_o[s].cnt_en  = stream_cnt_en_q[s];
-    end
-    for (int r = 0; r < NumRings; r++) begin
-      desc_base_o[r] = {desc_base_hi_q[r], desc_base_lo_q[r], 6'b0};
-      cpl_base_o[r]  = {cpl_base_hi_q[r], cpl_base_lo_q[r], 6'b0};
     end
   end
 
@@ -631,16 +565,6 @@ module hd_jobs_regs
   assign cb_start_o = cb_start_q;
   assign cb_bank_o = cb_bank_q;
   assign cb_addr_o = {cb_addr_hi_q, cb_addr_lo_q};
-  assign ring_enable_o = ring_enable_q;
-  assign ring_stopped_o = ring_stopped_q;
-  assign ring_prio_o = ring_prio_q;
-  assign ring_size_o = ring_size_q;
-  assign desc_prod_o = desc_prod_q;
-  assign cpl_host_cons_o = cpl_host_cons_q;
-  assign rec_data_id_o = rec_data_id_q;
-  assign cons_wr_o = cons_wr_q;
-  assign counter_wr_o = counter_wr_q;
-  assign position_wdata_o = position_wdata_q;
 
 `ifndef SYNTHESIS
   a_pready_pulse :
