@@ -86,6 +86,7 @@ module hd_jobs_regs
   localparam logic [31:0] CbLoMask = ~32'((1 << BusShift) - 1);
   localparam int unsigned StreamShift = $clog2(RegStreamStride);
   localparam int unsigned RingShift = $clog2(RegRingStride);
+  localparam int unsigned CalSetBit = $clog2(RegCalSetStride);
   localparam logic [ApbAddrW-1:0] StreamEnd = RegStreamBase + RegStreamStride * ApbAddrW'(NumStreams);
   localparam logic [ApbAddrW-1:0] RingEnd = RegRingBase + RegRingStride * ApbAddrW'(NumRings);
   localparam logic [31:0] BuildValue = {
@@ -132,6 +133,7 @@ module hd_jobs_regs
   logic                                   cal_refused;
   logic                                   st_refused;
   logic                                   ring_busy;
+  logic                                   cal_defined;
   logic           [   ProgBits-1:0]       prog_refused;
   logic                                   addr_ok;
   logic                                   read_only;
@@ -212,7 +214,10 @@ module hd_jobs_regs
     else target = TargetLocal;
   end
 
-  assign cal_refused = acc_write_q && (target == TargetCal) && cal_busy_i[acc_addr_q[8]];
+  // an undefined coefficient address is left to the calibration block, which answers with an error
+  assign cal_defined = (acc_addr_q[1:0] == 2'b00) && (32'(acc_addr_q[CalSetBit-1:2]) < Cfg.MaxVirt);
+  assign cal_refused = acc_write_q && (target == TargetCal) && cal_defined &&
+      cal_busy_i[acc_addr_q[CalSetBit]];
   assign st_refused = acc_write_q && st_busy_i && (acc_addr_q >= RegStAddrLo) &&
       (acc_addr_q <= RegStExpSig) && (acc_addr_q[1:0] == 2'b00);
   assign in_global = acc_addr_q < RegStreamBase;

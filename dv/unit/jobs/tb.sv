@@ -369,6 +369,13 @@ module tb;
   // forwarded register blocks answer one cycle after the request
   int unsigned st_forwards = 0;
 
+  // coefficient v of either set is defined for v below Vmax, every other calibration address is not
+  function automatic bit cal_defined(logic [11:0] addr);
+    return addr[1:0] == 2'b00 && int'(addr[7:2]) < Cfg.MaxVirt;
+  endfunction
+
+  localparam logic [11:0] CalLastSet1 = RegCalBase + RegCalSetStride + 12'(4 * (Cfg.MaxVirt - 1));
+
   always @(posedge clk) begin
     safety_rsp <= '0;
     cal_rsp <= '0;
@@ -380,7 +387,8 @@ module tb;
     end
     if (cal_req.valid) begin
       cal_rsp.valid <= 1'b1;
-      cal_rsp.rdata <= {20'hCA100, cal_req.addr};
+      cal_rsp.error <= !cal_defined(cal_req.addr);
+      cal_rsp.rdata <= cal_defined(cal_req.addr) ? {20'hCA100, cal_req.addr} : '0;
     end
   end
 
@@ -809,7 +817,8 @@ module tb;
     end
     rd_check(RegStreamBase + 12'h30 + OffStreamCtrl, 32'h0000_0003);
     rd_check(12'h404, {20'h5AFE0, 12'h404});
-    rd_check(12'h9FC, {20'hCA100, 12'h9FC});
+    rd_check(CalLastSet1, {20'hCA100, CalLastSet1});
+    rd_check(12'h9FC, 0, '1, 1'b1);
     stream_sts[5] = '{ref_cnt: 16'hBEEF, skip: 8'h07, ref_valid: 1'b1};
     rd_check(RegStreamBase + 12'h50 + OffStreamStatus, 32'h0107_BEEF);
 
@@ -900,7 +909,7 @@ module tb;
     rd_check(ring_reg(0, OffRingStatus), 32'h5);
     if (cfg_rejects != 5) fail($sformatf("%0d configuration rejects, expected 5", cfg_rejects));
     wr(12'h800, 32'h4000, 1'b0);
-    wr(12'h9FC, 32'h4000, 1'b0);
+    wr(CalLastSet1, 32'h4000, 1'b0);
     if (done_events[0] != 10 || done_events[1] != 6) fail("done events miscounted");
     check_prog("rings", 32'h41, 4);
     $display("rings done");
@@ -1193,6 +1202,32 @@ module tb;
 
     repeat (20) @(posedge clk);
     check_pulses("end", 1, 1);
+
+    // an undefined calibration address is an address error, also in a set that a job holds
+    begin
+      int unsigned pulses;
+      hold_cal = 1'b1;
+      cal_held_seen = 1'b0;
+      place(0, 6, good_desc(0, 6), E2eOk);
+      wr(ring_reg(0, OffDescProd), 32'd7);
+      wait (cal_held_seen);
+      pulses = prog_pulses;
+      wr(RegCalBase + 12'(4 * Cfg.MaxVirt), 32'h4000, 1'b1);
+      wr(RegCalBase + 12'h2, 32'h4000, 1'b1);
+      repeat (4) @(posedge clk);
+      if (prog_pulses != pulses)
+        fail("a write to an undefined calibration address raised a programming error");
+      rd_check(RegProgError, 32'h0);
+      wr(RegCalBase, 32'h4000, 1'b1);
+      repeat (4) @(posedge clk);
+      if (prog_pulses != pulses + 1) fail("calibration of a set in use not reported");
+      rd_check(RegProgError, 32'h40);
+      wr(RegProgError, 32'h40);
+      hold_cal = 1'b0;
+      wait_cpl(0, 16'd7);
+    end
+    $display("undefined calibration address done");
+
     if (jobs_seen == 0) fail("no job checked");
     for (int r = 0; r < NumRings; r++) begin
       if (expect_job[r].size() != 0 || expect_snap[r].size() != 0) begin
