@@ -141,6 +141,7 @@ module hd_jobs
   logic [NumRings-1:0][15:0] rec_counter;
   logic [NumRings-1:0] ring_idle;
   logic [NumRings-1:0][1:0] ring_held;
+  logic [NumRings-1:0] ring_prefetch;
   logic [NumRings-1:0] ring_stop;
 
   // ring heads and prefetch
@@ -216,6 +217,7 @@ module hd_jobs
       .rec_counter_i   (rec_counter),
       .ring_idle_i     (ring_idle),
       .ring_held_i     (ring_held),
+      .ring_prefetch_i (ring_prefetch),
       .ring_stop_i     (ring_stop),
       .safe_state_i    (safe_state_i),
       .idle_i          ((ring_idle == '1) && !cb_busy),
@@ -277,7 +279,8 @@ module hd_jobs
         .space_ok_o     (space_ok[r]),
         .admit_i        (admit[r]),
         .cons_o         (desc_cons[r]),
-        .held_o         (ring_held[r])
+        .held_o         (ring_held[r]),
+        .prefetch_o     (ring_prefetch[r])
     );
   end
 

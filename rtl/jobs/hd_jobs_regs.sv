@@ -71,6 +71,7 @@ module hd_jobs_regs
     input  logic [NumRings-1:0][15:0] rec_counter_i,
     input  logic [NumRings-1:0]       ring_idle_i,
     input  logic [NumRings-1:0][ 1:0] ring_held_i,
+    input  logic [NumRings-1:0]       ring_prefetch_i,
     input  logic [NumRings-1:0]       ring_stop_i,
 
     // status
@@ -133,6 +134,7 @@ module hd_jobs_regs
   logic                                   cal_refused;
   logic                                   st_refused;
   logic                                   ring_busy;
+  logic                                   size_busy;
   logic                                   cal_defined;
   logic           [   ProgBits-1:0]       prog_refused;
   logic                                   addr_ok;
@@ -309,7 +311,7 @@ module hd_jobs_regs
       endcase
     end else if (in_ring) begin
       unique case (ring_offset)
-        OffRingSize[5:0]: refused = ring_busy || (wdata == '0) || (wdata > 32'd15);
+        OffRingSize[5:0]: refused = size_busy || (wdata == '0) || (wdata > 32'd15);
         OffDescCons[5:0], OffRecCounter[5:0]: refused = ring_busy;
         default: refused = 1'b0;
       endcase
@@ -403,13 +405,17 @@ module hd_jobs_regs
 
   // writes that meet running state, recorded in PROG_ERROR
   assign ring_busy = ring_enable_o[ring] || !ring_idle_i[ring];
+  assign size_busy = ring_busy || ring_prefetch_i[ring];
 
   always_comb begin
     prog_refused = '0;
     if (acc_q && acc_write_q) begin
-      if (in_ring && (acc_addr_q[1:0] == 2'b00) && ring_busy &&
-          (ring_offset inside {OffRingSize[5:0], OffDescCons[5:0], OffRecCounter[5:0]})) begin
-        prog_refused[3'(ring)] = 1'b1;
+      if (in_ring && (acc_addr_q[1:0] == 2'b00)) begin
+        unique case (ring_offset)
+          OffRingSize[5:0]: prog_refused[3'(ring)] = size_busy;
+          OffDescCons[5:0], OffRecCounter[5:0]: prog_refused[3'(ring)] = ring_busy;
+          default: ;
+        endcase
       end
       if ((acc_addr_q == RegCbCmd) && wdata[31] && cb_busy_i) prog_refused[ProgCbCmd] = 1'b1;
       if ((target == TargetSafety) && st_refused) prog_refused[ProgSelfTest] = 1'b1;

@@ -42,7 +42,8 @@ module hd_jobs_ring
 
     // status
     output logic [15:0] cons_o,
-    output logic [ 1:0] held_o
+    output logic [ 1:0] held_o,
+    output logic        prefetch_o
 );
 
   localparam int unsigned NumBuffers = 2;
@@ -233,6 +234,14 @@ module hd_jobs_ring
   assign space_ok_o = space_ok_q;
   assign cons_o = cons_q;
   assign held_o = 2'(state_q[0] == BufReady) + 2'(state_q[1] == BufReady);
+
+  // a stale read is discarded on arrival, so only live reads and held descriptors count
+  always_comb begin
+    prefetch_o = 1'b0;
+    for (int b = 0; b < NumBuffers; b++) begin
+      if (state_q[b] inside {BufFetch, BufReady}) prefetch_o = 1'b1;
+    end
+  end
 
 `ifndef SYNTHESIS
   a_admit_head :

@@ -1228,6 +1228,44 @@ module tb;
     end
     $display("undefined calibration address done");
 
+    // RING_SIZE is refused while descriptors read under the old size are held
+    begin
+      int unsigned pulses;
+      wr(RegCtrl, 32'h0);
+      wr(ring_reg(2, OffDescCons), 32'd20);
+      wr(ring_reg(2, OffCplHostCons), 32'd20);
+      for (int i = 20; i < 22; i++) begin
+        logic [39:0] addr = DescBase0 + 40'h100_0000 * 2 + 64 * (i % (1 << ring_size_log2[2]));
+        d = good_desc(2, i);
+        d.tag = 32'hBAD0_0000 + i;
+        desc_mem[addr] = d;
+        kind_mem[addr] = E2eOk;
+      end
+      wr(ring_reg(2, OffDescProd), 32'd22);
+      wr(ring_reg(2, OffRingCtrl), 32'h01);
+      wait_prefetched(2, 2);
+      wr(ring_reg(2, OffRingCtrl), 32'h00);
+      pulses = prog_pulses;
+      wr(ring_reg(2, OffRingSize), 32'd5, 1'b1);
+      rd_check(ring_reg(2, OffRingSize), 32'd4);
+      repeat (4) @(posedge clk);
+      if (prog_pulses != pulses + 1) fail("RING_SIZE refusal not reported");
+      rd_check(RegProgError, 32'h4);
+      wr(RegProgError, 32'h4);
+
+      // DESC_CONS drops them, and they are read again from the slots of the new size
+      wr(ring_reg(2, OffDescCons), 32'd20);
+      rd_check(ring_reg(2, OffRingStatus), 32'h4, 32'hF7);
+      wr(ring_reg(2, OffRingSize), 32'd5);
+      ring_size_log2[2] = 5;
+      for (int i = 20; i < 22; i++) place(2, i, good_desc(2, i), E2eOk);
+      wr(ring_reg(2, OffRingCtrl), 32'h01);
+      wr(RegCtrl, 32'h1);
+      wait_cpl(2, 16'd22);
+      if (prog_pulses != pulses + 1) fail("RING_SIZE of an idle ring with no prefetch refused");
+    end
+    $display("ring size with prefetched descriptors done");
+
     if (jobs_seen == 0) fail("no job checked");
     for (int r = 0; r < NumRings; r++) begin
       if (expect_job[r].size() != 0 || expect_snap[r].size() != 0) begin
