@@ -135,6 +135,7 @@ module hd_jobs_regs
   logic                                   st_refused;
   logic                                   ring_busy;
   logic                                   size_busy;
+  logic                                   enable_stopped;
   logic                                   cal_defined;
   logic           [   ProgBits-1:0]       prog_refused;
   logic                                   addr_ok;
@@ -311,6 +312,7 @@ module hd_jobs_regs
       endcase
     end else if (in_ring) begin
       unique case (ring_offset)
+        OffRingCtrl[5:0]: refused = enable_stopped;
         OffRingSize[5:0]: refused = size_busy || (wdata == '0) || (wdata > 32'd15);
         OffDescCons[5:0], OffRecCounter[5:0]: refused = ring_busy;
         default: refused = 1'b0;
@@ -406,12 +408,14 @@ module hd_jobs_regs
   // writes that meet running state, recorded in PROG_ERROR
   assign ring_busy = ring_enable_o[ring] || !ring_idle_i[ring];
   assign size_busy = ring_busy || ring_prefetch_i[ring];
+  assign enable_stopped = wdata[0] && ring_stopped_o[ring];
 
   always_comb begin
     prog_refused = '0;
     if (acc_q && acc_write_q) begin
       if (in_ring && (acc_addr_q[1:0] == 2'b00)) begin
         unique case (ring_offset)
+          OffRingCtrl[5:0]: prog_refused[3'(ring)] = enable_stopped;
           OffRingSize[5:0]: prog_refused[3'(ring)] = size_busy;
           OffDescCons[5:0], OffRecCounter[5:0]: prog_refused[3'(ring)] = ring_busy;
           default: ;

@@ -118,13 +118,16 @@ module hd_jobs_ring_regs
           OffRingCtrl[5:0]: begin
             ring_enable_q[ring_i] <= wdata_i[0];
             ring_prio_q[ring_i]   <= wdata_i[6:4];
-            if (wdata_i[0] && !ring_enable_q[ring_i]) ring_stopped_q[ring_i] <= 1'b0;
           end
           OffDescBaseLo[5:0]: desc_base_lo_q[ring_i] <= wdata_i[31:6];
           OffDescBaseHi[5:0]: desc_base_hi_q[ring_i] <= wdata_i[7:0];
           OffRingSize[5:0]: ring_size_q[ring_i] <= wdata_i[3:0];
           OffDescProd[5:0]: desc_prod_q[ring_i] <= wdata_i[15:0];
-          OffDescCons[5:0]: cons_wr_q[ring_i] <= 1'b1;
+          // only the recovery's consumer write lets a stopped ring be enabled again
+          OffDescCons[5:0]: begin
+            cons_wr_q[ring_i] <= 1'b1;
+            ring_stopped_q[ring_i] <= 1'b0;
+          end
           OffCplBaseLo[5:0]: cpl_base_lo_q[ring_i] <= wdata_i[31:6];
           OffCplBaseHi[5:0]: cpl_base_hi_q[ring_i] <= wdata_i[7:0];
           OffCplHostCons[5:0]: cpl_host_cons_q[ring_i] <= wdata_i[15:0];
@@ -176,6 +179,9 @@ module hd_jobs_ring_regs
 
   a_counter_wr_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(counter_wr_o));
+
+  a_stopped_disabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ring_enable_o & ring_stopped_o) == '0);
 `endif
 
 endmodule

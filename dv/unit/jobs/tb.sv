@@ -1266,6 +1266,50 @@ module tb;
     end
     $display("ring size with prefetched descriptors done");
 
+    // a stopped ring takes ENABLE only after DESC_CONS
+    begin
+      int unsigned pulses;
+      logic [15:0] counter;
+      counter = rec_counter_model[1];
+      fail_ring = 1;
+      fail_index = 5;
+      for (int i = 4; i < 7; i++) place(1, i, good_desc(1, i), E2eOk);
+      wr(ring_reg(1, OffDescProd), 32'd7);
+      do begin
+        repeat (50) @(posedge clk);
+        rd(ring_reg(1, OffRingStatus), value);
+      end while ((value & 32'h7) != 32'h6);
+      rd_check(ring_reg(1, OffCplProd), 32'd5);
+      for (int r = 0; r < NumRings; r++) begin
+        rec_expect[r].delete();
+        expect_job[r].delete();
+        expect_snap[r].delete();
+      end
+      fail_ring = NumRings;
+
+      pulses = prog_pulses;
+      wr(ring_reg(1, OffRingCtrl), 32'h31, 1'b1);
+      rd_check(ring_reg(1, OffRingStatus), 32'h6, 32'h7);
+      rd_check(ring_reg(1, OffRingCtrl), 32'h10);
+      repeat (4) @(posedge clk);
+      if (prog_pulses != pulses + 1) fail("ENABLE of a stopped ring not reported");
+      rd_check(RegProgError, 32'h2);
+      wr(RegProgError, 32'h2);
+      wr(ring_reg(1, OffRingCtrl), 32'h10);
+
+      // recovery from the failed record
+      wr(ring_reg(1, OffDescCons), 32'd5);
+      rd_check(ring_reg(1, OffRingStatus), 32'h4, 32'h7);
+      wr(ring_reg(1, OffRecCounter), 32'(counter + 16'd1));
+      rec_counter_model[1] = counter + 16'd1;
+      for (int i = 5; i < 7; i++) place(1, i, good_desc(1, i), E2eOk);
+      wr(ring_reg(1, OffRingCtrl), 32'h11);
+      rd_check(ring_reg(1, OffRingStatus), 32'h1, 32'h3);
+      wait_cpl(1, 16'd7);
+      rd_check(ring_reg(1, OffRecCounter), 32'(counter + 16'd3));
+    end
+    $display("stopped ring done");
+
     if (jobs_seen == 0) fail("no job checked");
     for (int r = 0; r < NumRings; r++) begin
       if (expect_job[r].size() != 0 || expect_snap[r].size() != 0) begin
