@@ -924,7 +924,7 @@ Admission and a CPL_HOST_CONS write               The room check uses the new va
 Arbitration and a PRIORITY write                  Arbitration is decided within one cycle from the PRIORITY values of that cycle, and the write leaves the round-robin order as it is
 Admission and a calibration write to its set      A job admitted up to the first cycle of the write's access phase makes the write refused. A job admitted later uses the new coefficient, because the write is in place before the job reads the set
 CB_CMD START and an admission naming that bank    A job admitted up to the cycle of the write's ``pready`` holds the bank and the load waits for it. From the next cycle a job naming the bank gets code 0x41
-RING_CTRL write and a stop of that ring           The stop wins. ENABLE is cleared and STOPPED set, and PRIORITY takes the written value
+RING_CTRL write and a stop of that ring           A stop in the cycle before the write's ``pready`` wins. ENABLE is cleared, STOPPED is set and PRIORITY takes the written value. A stop one cycle earlier refuses a write that sets ENABLE
 RETRY lowered while a record is retried           A record already retried at least the new RETRY times is not retried again, so its next failed write stops the ring. A retry already queued is still written
 SKIP_LIMIT lowered below a skip count             The count is kept until the stream's next header beat, or the failed end of an object in flight, which caps it at the new limit and raises the resync source. A count equal to the new limit raises nothing, because the source is raised only when an object moves the count to the limit
 WATCHDOG lowered below a stage's stall count      The stage trips in the cycle of the write's ``pready`` and raises the stage watchdog source once for that hang
