@@ -798,6 +798,7 @@ module tb;
   `include "hd_tb_tests_random.svh"
   `include "hd_tb_tests_ctrl.svh"
   `include "hd_tb_tests_data.svh"
+  `include "hd_tb_tests_meet.svh"
 
   initial begin
     automatic string test_name = "smoke";
@@ -817,7 +818,7 @@ module tb;
     end
     $display("test %s, build %s, %0d scenes from %s", test_name, BuildName, cases.scenes.size(),
              case_path);
-    if (!(test_name inside {test_names, ctrl_test_names})) begin
+    if (!(test_name inside {test_names, ctrl_test_names, meet_test_names})) begin
       $display("TEST FAILED unknown test %s", test_name);
       $fatal(1, "unknown test");
     end

@@ -1,0 +1,1275 @@
+// requests that meet on one register, bank, ring or stream
+
+// apb write or read whose setup phase falls on a given clock edge, with the edge of pready
+task automatic meet_access(longint unsigned start_edge, bit write, logic [11:0] addr,
+                           logic [31:0] wdata, output logic [31:0] rdata, output bit error,
+                           output int unsigned length);
+  hd_apb_req_t req = '0;
+  longint unsigned setup_edge;
+  while (edge_now() + 1 < start_edge) @(posedge clk);
+  host.lock.get(1);
+  @(posedge clk);
+  setup_edge = edge_now();
+  if (setup_edge != start_edge) begin
+    fail($sformatf("access to %03x placed at edge %0d, not %0d", addr, setup_edge, start_edge));
+  end
+  req.psel   = 1'b1;
+  req.pwrite = write;
+  req.paddr  = addr;
+  req.pwdata = wdata;
+  req.pstrb  = write ? 4'hF : 4'h0;
+  apb_bus.req <= req;
+  @(posedge clk);
+  req.penable = 1'b1;
+  apb_bus.req <= req;
+  forever begin
+    @(posedge clk);
+    if (apb_bus.rsp.pready) break;
+    if (edge_now() - setup_edge > 20_000) begin
+      fail($sformatf("apb access to %03x never completed", addr));
+      break;
+    end
+  end
+  length = int'(edge_now() - setup_edge);
+  rdata  = apb_bus.rsp.prdata;
+  error  = apb_bus.rsp.pslverr;
+  apb_bus.req <= '0;
+  host.lock.put(1);
+endtask
+
+task automatic meet_write_at(longint unsigned start_edge, logic [11:0] addr, logic [31:0] data,
+                             bit expect_error, output int unsigned length);
+  logic [31:0] rdata;
+  bit error;
+  meet_access(start_edge, 1'b1, addr, data, rdata, error, length);
+  if (error != expect_error) begin
+    fail($sformatf(
+         "write %08x to %03x at edge %0d: pslverr %0d, expected %0d",
+         data,
+         addr,
+         start_edge,
+         error,
+         expect_error
+         ));
+  end
+endtask
+
+// an edge some cycles before or after another, with signed arithmetic
+function automatic longint unsigned edge_plus(longint unsigned base, int delta);
+  return longint'(base) + longint'(delta);
+endfunction
+
+// both writes must reach the register the same number of cycles after their setup phase
+function automatic void same_length(int unsigned first, int unsigned second, string what);
+  if (first != second) begin
+    fail($sformatf(
+         "%s: writes of %0d and %0d cycles cannot be placed on one cycle", what, first, second));
+  end
+endfunction
+
+// self-test timer against writes in the cycle of its expiry
+localparam int unsigned MeetInterval = 200;
+localparam int unsigned MeetInterval2 = 300;
+localparam int unsigned MeetMargin = 10;
+
+task automatic timer_idle();
+  reg_write(RegStCtrl, 32'h4);
+  reg_write(RegStInterval, MeetInterval);
+  reg_write(RegStOverrun, 32'h0);
+  reg_write(RegProgError, 32'h7F);
+  clear_faults();
+  reg_check(RegStStatus, 32'h0, 32'h3, "self-test idle before the trial");
+endtask
+
+task automatic timer_start(output longint unsigned start_edge, output int unsigned length);
+  start_edge = edge_now() + 2;
+  meet_write_at(start_edge, RegStCtrl, 32'h1, 1'b0, length);
+endtask
+
+task automatic timer_expect(int offset, bit pending, int unsigned overrun, string what);
+  string where = $sformatf("%s %0d cycles from the expiry", what, offset);
+  reg_check(RegStStatus, 32'(pending), 32'h3, {where, ": ST_STATUS"});
+  reg_check(RegStOverrun, 32'(overrun), '1, {where, ": ST_OVERRUN"});
+endtask
+
+task automatic timer_enable_cleared();
+  longint unsigned start_edge;
+  int unsigned first, second;
+  for (int offset = -2; offset <= 2; offset++) begin
+    timer_idle();
+    timer_start(start_edge, first);
+    meet_write_at(edge_plus(start_edge, int'(MeetInterval) + offset), RegStCtrl, 32'h0, 1'b0,
+                  second);
+    same_length(first, second, "ENABLE cleared");
+    repeat (2 * MeetInterval) @(posedge clk);
+    timer_expect(offset, offset >= 0, 0, "ENABLE cleared");
+  end
+endtask
+
+task automatic timer_interval_written();
+  longint unsigned start_edge, write_edge;
+  int unsigned first, second;
+  logic [31:0] data;
+  for (int offset = -1; offset <= 1; offset++) begin
+    string what = $sformatf("ST_INTERVAL written %0d cycles from the expiry", offset);
+    timer_idle();
+    timer_start(start_edge, first);
+    write_edge = edge_plus(start_edge, int'(MeetInterval) + offset);
+    meet_write_at(write_edge, RegStInterval, MeetInterval2, 1'b0, second);
+    same_length(first, second, "ST_INTERVAL");
+    st_status_at(write_edge + MeetInterval2 - MeetMargin, 32'h3, 32'(offset >= 0), RegStStatus, {
+                 what, ", before the next expiry"});
+    st_status_at(write_edge + MeetInterval2 + MeetMargin, 32'h3, 32'h1, RegStStatus, {
+                 what, ", after the next expiry"});
+    reg_read(RegStOverrun, data);
+    reg_write(RegStCtrl, 32'h0);
+    if (data != 32'(offset >= 0)) fail($sformatf("%s: ST_OVERRUN %0d", what, data));
+  end
+endtask
+
+task automatic timer_count_cleared();
+  longint unsigned start_edge;
+  int unsigned first, second;
+  for (int offset = -1; offset <= 1; offset++) begin
+    timer_idle();
+    reg_write(RegStCtrl, 32'h2);
+    timer_start(start_edge, first);
+    meet_write_at(edge_plus(start_edge, int'(MeetInterval) + offset), RegStOverrun, 32'hFFFF_FFFF,
+                  1'b0, second);
+    same_length(first, second, "ST_OVERRUN");
+    reg_write(RegStCtrl, 32'h0);
+    timer_expect(offset, 1, (offset <= 0) ? 1 : 0, "ST_OVERRUN cleared");
+  end
+endtask
+
+// the old shape breaks the range rule, the new one only the basis rule
+localparam logic [31:0] StShapeOld = 32'h0101_0300;
+localparam logic [31:0] StShapeNew = 32'h0101_0302;
+
+task automatic timer_setup_written();
+  longint unsigned start_edge;
+  int unsigned first, second, skips;
+  logic [31:0] data;
+  for (int offset = -1; offset <= 1; offset++) begin
+    string what = $sformatf("ST_SHAPE written %0d cycles from the expiry", offset);
+    timer_idle();
+    reg_write(RegStShape2, 32'h0000_0404);
+    reg_write(RegStCodebook, 32'h2000_0010);
+    reg_write(RegStShape, StShapeOld);
+    reg_read(RegStSkip, data);
+    skips = data;
+    timer_start(start_edge, first);
+    meet_write_at(edge_plus(start_edge, int'(MeetInterval) + offset), RegStShape, StShapeNew,
+                  offset > 0, second);
+    // a refused write may take a cycle longer, which does not move it before the expiry
+    if (offset <= 0) same_length(first, second, "ST_SHAPE");
+    reg_write(RegStCtrl, 32'h0);
+    reg_check(RegStShape, (offset > 0) ? StShapeOld : StShapeNew, '1, {what, ": ST_SHAPE"});
+    reg_check(RegProgError, (offset > 0) ? 32'h20 : 32'h0, 32'h7F, {what, ": PROG_ERROR"});
+    reg_check(RegStStatus, 32'h1, 32'h3, {what, ": pending"});
+
+    // the admitted self-test names the shape it was made pending with
+    reg_write(RegCtrl, 32'h1);
+    reg_poll(RegStSkip, '1, skips + 1, 20_000, {what, ": skipped"});
+    reg_write(RegCtrl, 32'h0);
+    reg_check(RegStStatus, {16'h0, (offset > 0) ? FaultCfgRange : FaultCfgBasis, 8'h0C}, 32'hFF0F, {
+              what, ": outcome"});
+  end
+  clear_faults();
+endtask
+
+task automatic timer_cancel();
+  longint unsigned start_edge;
+  int unsigned first, second;
+  for (int offset = -1; offset <= 1; offset++) begin
+    timer_idle();
+    reg_write(RegStCtrl, 32'h2);
+    timer_start(start_edge, first);
+    meet_write_at(edge_plus(start_edge, int'(MeetInterval) + offset), RegStCtrl, 32'h4, 1'b0,
+                  second);
+    same_length(first, second, "CANCEL");
+    repeat (2 * MeetInterval) @(posedge clk);
+    timer_expect(offset, offset == 0, (offset > 0) ? 1 : 0, "CANCEL");
+  end
+endtask
+
+task automatic timer_trigger();
+  longint unsigned start_edge;
+  int unsigned first, second;
+  for (int offset = -1; offset <= 1; offset++) begin
+    timer_idle();
+    timer_start(start_edge, first);
+    meet_write_at(edge_plus(start_edge, int'(MeetInterval) + offset), RegStCtrl, 32'h2, 1'b0,
+                  second);
+    same_length(first, second, "TRIGGER");
+    repeat (2 * MeetInterval) @(posedge clk);
+    timer_expect(offset, 1, (offset >= 0) ? 1 : 0, "TRIGGER");
+  end
+endtask
+
+// the engine reset keeps the timer count and a pending self-test
+task automatic timer_engine_reset();
+  longint unsigned start_edge;
+  int unsigned length;
+  timer_idle();
+  reg_write(RegStInterval, 32'd2000);
+  timer_start(start_edge, length);
+  repeat (300) @(posedge clk);
+  reg_write(RegCtrl, 32'h2);
+  reg_poll(RegStatus, 32'h5, 32'h1, 20_000, "engine reset under the timer");
+  st_status_at(start_edge + 2000 - MeetMargin, 32'h3, 32'h0, RegStStatus,
+               "timer through an engine reset, before its expiry");
+  st_status_at(start_edge + 2000 + MeetMargin, 32'h3, 32'h1, RegStStatus,
+               "timer through an engine reset, after its expiry");
+  reg_write(RegStCtrl, 32'h0);
+  reg_write(RegCtrl, 32'h2);
+  reg_poll(RegStatus, 32'h5, 32'h1, 20_000, "engine reset with a self-test pending");
+  reg_check(RegStStatus, 32'h1, 32'h3, "pending self-test kept by the engine reset");
+  reg_check(RegStOverrun, 32'h0, '1, "ST_OVERRUN after the engine reset");
+  reg_write(RegStCtrl, 32'h4);
+  reg_write(RegStInterval, 32'd450_000);
+endtask
+
+task automatic test_meet_timer();
+  release_watch = 1;
+  quiet_block();
+  timer_enable_cleared();
+  timer_interval_written();
+  timer_count_cleared();
+  timer_setup_written();
+  timer_cancel();
+  timer_trigger();
+  timer_engine_reset();
+endtask
+
+// a clear of IRQ_STATUS done bit 0 against the completion of a held record write
+typedef struct {
+  bit rose;
+  bit fell;
+  bit kept;
+  longint signed offset;
+} done_trial_t;
+
+task automatic done_trial(int unsigned delay, output done_trial_t trial);
+  logic [31:0] rdata;
+  bit error;
+  longint unsigned setup_edge, release_edge;
+  bit watching = 1;
+  longint unsigned start = cycle;
+  trial.rose = 0;
+  trial.fell = 0;
+
+  // the record waits on the W channel
+  mem.w_ready_percent = 0;
+  submit_scene(0);
+  while (!(axi_req.w_valid && mem.writes.size() > 0)) begin
+    @(posedge clk);
+    if (cycle - start > 100_000) begin
+      fail("no record write held on the W channel");
+      break;
+    end
+  end
+  repeat (20) @(posedge clk);
+  if (irq_done !== 1'b0) fail("irq_done_o high before the record completes");
+
+  fork
+    begin
+      repeat (12) @(posedge clk);
+      apb_transfer(1'b1, RegIrqStatus, 32'h1, 4'hF, rdata, error, setup_edge);
+    end
+    begin
+      repeat (delay) @(posedge clk);
+      release_edge = edge_now();
+      mem.w_ready_percent = 100;
+    end
+    begin
+      while (watching) begin
+        @(posedge clk);
+        if (irq_done === 1'b1) trial.rose = 1;
+        else if (trial.rose) trial.fell = 1;
+      end
+    end
+    begin
+      repeat (90) @(posedge clk);
+      watching = 0;
+    end
+  join
+  trial.offset = longint'(release_edge) - longint'(setup_edge);
+  reg_read(RegIrqStatus, rdata);
+  trial.kept = rdata[0];
+  wait_records(100_000);
+  host_cons[0] = desc_prod[0];
+  reg_write(ring_reg(0, OffCplHostCons), 32'(host_cons[0]));
+endtask
+
+task automatic done_sweep();
+  longint signed last_cleared = -1000, first_kept = 1000;
+  int unsigned cleared = 0, kept = 0;
+  mem.b_delay_max = 1;
+  mem.aw_ready_percent = 100;
+  reg_write(RegIrqEnable, 32'h1);
+  for (int unsigned delay = 0; delay < 40; delay++) begin
+    done_trial_t trial;
+    reg_write(RegIrqStatus, 32'h10F);
+    done_trial(delay, trial);
+    if (!trial.rose) begin
+      fail(
+          $sformatf(
+          "IRQ_STATUS done clear: record %0d cycles after the write never set the bit", trial.offset
+          ));
+    end
+    if (trial.kept == trial.fell) begin
+      fail($sformatf(
+           "IRQ_STATUS done clear: record %0d cycles after the write, bit %0d after the %s",
+           trial.offset,
+           trial.kept,
+           trial.fell ? "output fell" : "output stayed"
+           ));
+    end
+    if (trial.kept) begin
+      kept++;
+      if (trial.offset < first_kept) first_kept = trial.offset;
+    end else begin
+      cleared++;
+      if (trial.offset > last_cleared) last_cleared = trial.offset;
+    end
+  end
+  $display(
+      "IRQ_STATUS done clear: records up to %0d cycles after the write cleared, from %0d on kept",
+      last_cleared, first_kept);
+  if (cleared == 0 || kept == 0)
+    fail("IRQ_STATUS done clear: the sweep does not bracket the clear");
+  else if (last_cleared >= first_kept)
+    fail("IRQ_STATUS done clear: the result steps more than once");
+  reg_write(RegIrqEnable, 32'h0);
+  reg_write(RegIrqStatus, 32'h10F);
+  mem.w_ready_percent = 70;
+  mem.aw_ready_percent = 70;
+  mem.b_delay_max = 20;
+endtask
+
+// a clear of ALIVE_STATUS against a stall, stepped one cycle a trial
+task automatic alive_clear_sweep(bit alive_register, output longint signed boundary);
+  string what = alive_register ? "ALIVE_STATUS clear" : "FAULT_STATUS clear";
+  logic [11:0] addr = alive_register ? alive_reg(0, OffAliveStatus) : RegFaultStatus;
+  logic [31:0] data = alive_register ? 32'h1 : 32'(1 << FsAliveStall);
+  longint signed last_cleared = -1000, first_kept = 1000;
+  int unsigned cleared = 0, kept = 0;
+  for (int unsigned delay = 0; delay < 28; delay++) begin
+    logic [31:0] rdata, status;
+    bit error;
+    longint unsigned setup_edge, sample_edge;
+    longint signed offset;
+    clear_all_faults();
+    alive_sampled(0, 8'd50, sample_edge);
+    repeat (12) @(posedge clk);
+    fork
+      begin
+        repeat (12) @(posedge clk);
+        apb_transfer(1'b1, addr, data, 4'hF, rdata, error, setup_edge);
+      end
+      begin
+        repeat (delay) @(posedge clk);
+        alive_sampled(0, 8'd50, sample_edge);
+      end
+    join
+    offset = longint'(sample_edge) - longint'(setup_edge);
+    repeat (10) @(posedge clk);
+    reg_read(addr, rdata);
+    reg_read(RegFaultStatus, status);
+    if (alive_register && !status[FsAliveStall]) begin
+      fail($sformatf("%s: stall %0d cycles after the write raised no fault source", what, offset));
+    end
+    if (!alive_register) begin
+      logic [31:0] monitor_status;
+      reg_read(alive_reg(0, OffAliveStatus), monitor_status);
+      if (!monitor_status[0]) begin
+        fail($sformatf("%s: stall %0d cycles after the write left ALIVE_STATUS clear", what, offset
+             ));
+      end
+    end
+    if (rdata[alive_register?0 : FsAliveStall]) begin
+      kept++;
+      if (offset < first_kept) first_kept = offset;
+    end else begin
+      cleared++;
+      if (offset > last_cleared) last_cleared = offset;
+    end
+  end
+  $display("%s: stalls up to %0d cycles after the write cleared, from %0d on kept", what,
+           last_cleared, first_kept);
+  if (cleared == 0 || kept == 0) fail({what, ": the sweep does not bracket the clear"});
+  else if (last_cleared >= first_kept) fail({what, ": the result steps more than once"});
+  boundary = first_kept;
+endtask
+
+task automatic test_meet_rw1c();
+  longint signed alive_boundary, fault_boundary;
+  release_watch = 1;
+  bring_up(1, 1);
+  consumer_run = 0;
+  submit_scene(0);
+  wait_records(200_000);
+  repeat (200) @(posedge clk);
+  done_sweep();
+
+  alive_open(0, 1, 0, 32'hFF_FFFF);
+  alive_stall(0, 8'd50);
+  alive_clear_sweep(1'b0, fault_boundary);
+  alive_clear_sweep(1'b1, alive_boundary);
+  $display(
+      "first stall kept: %0d cycles after a FAULT_STATUS write, %0d after an ALIVE_STATUS write",
+      fault_boundary, alive_boundary);
+  alive_close(0);
+  clear_all_faults();
+  check_rings_done();
+endtask
+
+// a strobe exactly at the expiry is part of it: no stall, jump or re-arm
+task automatic test_meet_alive();
+  int unsigned win_max = 100;
+  release_watch = 1;
+  quiet_block();
+  for (int s = 0; s < 4; s++) begin
+    alive_open(s, 1, 0, win_max);
+    alive_pulse(s, 8'd10, 1);
+    alive_pulse(s, 8'd11, 50);
+    alive_pulse(s, 8'd12, 50);
+    // a repeated count at WIN_MAX + 1, after one at WIN_MAX that passes
+    alive_pulse(s, 8'd13, win_max);
+    alive_pulse(s, 8'd13, win_max + 1);
+    repeat (10) @(posedge clk);
+    alive_status(s, 4'h8, "repeated count at WIN_MAX + 1");
+
+    // the strobe after it arms without a check, the one after that is checked
+    alive_pulse(s, 8'd40, 20);
+    repeat (10) @(posedge clk);
+    alive_status(s, 4'h0, "first strobe after the expiry");
+    alive_pulse(s, 8'd41, 20);
+    alive_pulse(s, 8'd41, 20);
+    repeat (10) @(posedge clk);
+    alive_status(s, 4'h1, "stall after re-arming");
+    alive_close(s);
+  end
+  reg_check(RegFaultStatus, 32'(1 << FsAliveStall) | 32'(1 << FsAliveExpiry), 32'hF000,
+            "alive sources");
+  clear_all_faults();
+endtask
+
+// an APB access in each of the first cycles after rst_ni is released
+task automatic test_meet_reset_access();
+  logic [11:0] targets[3] = '{RegRetry, RegIrqEnable, RegStExpSig};
+  logic [31:0] values [3] = '{32'h6, 32'h103, 32'h1234_5678};
+  logic [31:0] masks  [3] = '{32'hF, 32'h10F, '1};
+  release_watch = 1;
+  model = new();
+  for (int wait_cycles = 0; wait_cycles < 5; wait_cycles++) begin
+    foreach (targets[t]) begin
+      logic [31:0] rdata;
+      bit error;
+      longint unsigned setup_edge;
+      string what = $sformatf(
+          "write to %03x %0d cycles after the release of rst_ni", targets[t], wait_cycles
+      );
+      reset_block(3);
+      repeat (wait_cycles) @(posedge clk);
+      apb_transfer(1'b1, targets[t], values[t], 4'hF, rdata, error, setup_edge);
+      if (error) fail({what, ": pslverr"});
+      reg_check(targets[t], values[t], masks[t], what);
+      reg_check(RegId, ExpectedId, '1, {what, ": ID after it"});
+    end
+    begin
+      logic [31:0] rdata;
+      bit error;
+      longint unsigned setup_edge;
+      reset_block(3);
+      repeat (wait_cycles) @(posedge clk);
+      apb_transfer(1'b0, RegId, 32'h0, 4'h0, rdata, error, setup_edge);
+      if (error || rdata != ExpectedId) begin
+        fail($sformatf(
+             "read of ID %0d cycles after the release of rst_ni: %08x, pslverr %0d",
+             wait_cycles,
+             rdata,
+             error
+             ));
+      end
+    end
+  end
+endtask
+
+// rings of equal priority take turns from the ring after the one admitted last,
+// and a RING_CTRL write before admission opens leaves that order
+task automatic round_robin(int last_ring, int written_ring = -1, int written_priority = 0,
+                           int first_ring = -1);
+  int order[$];
+  int expected[$];
+  bring_up(1, 4);
+  consumer_run = 1;
+  submit_scene(last_ring);
+  wait_records(200_000);
+  reg_write(RegCtrl, 32'h0);
+  for (int r = 0; r < 4; r++) submit_scene(r);
+  for (int r = 0; r < 4; r++) wait_prefetched(r);
+  if (written_ring >= 0) begin
+    reg_write(ring_reg(written_ring, OffRingCtrl), 32'(written_priority << 4) | 32'h1);
+  end
+  admission_start = admission_log.size();
+  reg_write(RegCtrl, 32'h1);
+  wait_records(200_000);
+  for (int i = admission_start; i < admission_log.size(); i++) order.push_back(admission_log[i]);
+  if (first_ring >= 0) begin
+    expected.push_back(first_ring);
+    last_ring = first_ring;
+  end
+  for (int i = 1; i <= 4; i++) begin
+    if ((last_ring + i) % 4 != first_ring) expected.push_back((last_ring + i) % 4);
+  end
+  if (order != expected) begin
+    fail($sformatf(
+         "ring %0d admitted last: records in ring order %p, expected %p", last_ring, order, expected
+         ));
+  end
+  check_rings_done();
+endtask
+
+task automatic test_meet_rr();
+  round_robin(2);
+  round_robin(0);
+  round_robin(2, 3, 0);
+  round_robin(2, 1, 7, 1);
+endtask
+
+// engine reset against a codebook load and ring-position writes
+task automatic test_meet_engreset();
+  int unsigned loads;
+  logic [31:0] data;
+  release_watch = 1;
+  bring_up(2, 4);
+  consumer_run = 1;
+  for (int r = 0; r < 4; r++) submit_scene(r);
+  wait_records(200_000);
+
+  // ring 3 disabled and idle, ring 0 busy behind slow reads
+  reg_write(ring_reg(3, OffRingCtrl), 32'h0);
+  reg_poll(ring_reg(3, OffRingStatus), 32'h5, 32'h4, 20_000, "ring 3 idle");
+  mem.latency_min = 3000;
+  mem.latency_max = 3000;
+  submit_scene(0);
+  while (mem.reads_outstanding == 0) @(posedge clk);
+  consumer_run = 0;
+  loads = cb_reads;
+  reg_write(RegCtrl, 32'h3);
+  reg_check(RegStatus, 32'h4, 32'h5, "engine reset draining");
+
+  // a load started during the drain
+  start_codebook(1);
+  reg_check(RegBankStatus, 32'h2, 32'hF, "bank 1 INVALID once its load is started in the drain");
+  reg_write(ring_reg(3, OffDescCons), 32'h7);
+  reg_check(ring_reg(3, OffDescCons), 32'h7, 32'hFFFF, "DESC_CONS of an idle ring in the drain");
+  reg_check(ring_reg(3, OffCplProd), 32'h7, 32'hFFFF, "CPL_PROD of an idle ring in the drain");
+  reg_write(ring_reg(3, OffRingSize), 32'h5);
+  reg_write(ring_reg(3, OffRecCounter), 32'h77);
+  reg_write(ring_reg(0, OffDescCons), 32'h9, 1'b1);
+  reg_check(RegProgError, 32'h1, 32'h7F, "PROG_ERROR after DESC_CONS of a busy ring in the drain");
+  reg_check(RegStatus, 32'h4, 32'h4, "engine reset still draining after the writes");
+  reg_poll(RegStatus, 32'h5, 32'h1, 200_000, "engine reset with a load started in it");
+  reg_check(RegCbCmd, 32'h0, 32'h4000_0000, "load started in the drain dropped");
+  reg_check(RegBankStatus, 32'h2, 32'hF, "bank 1 INVALID after the dropped load");
+  reg_check(ring_reg(3, OffDescCons), 32'h0, 32'hFFFF,
+            "DESC_CONS of ring 3 after the engine reset");
+  reg_check(ring_reg(3, OffCplProd), 32'h0, 32'hFFFF, "CPL_PROD of ring 3 after the engine reset");
+  reg_check(ring_reg(0, OffDescCons), 32'h0, 32'hFFFF,
+            "DESC_CONS of ring 0 after the engine reset");
+  reg_check(ring_reg(3, OffRingSize), 32'h5, 32'hF, "RING_SIZE written in the drain");
+  reg_check(ring_reg(3, OffRecCounter), 32'h77, 32'hFFFF, "REC_COUNTER written in the drain");
+  reg_write(ring_reg(3, OffRingSize), 32'h4);
+  repeat (4000) @(posedge clk);
+  if (cb_reads != loads) fail("a load started in the drain read its object");
+  reg_check(RegBankStatus, 32'h2, 32'hF, "bank 1 still INVALID");
+  reg_write(RegProgError, 32'h7F);
+  clear_faults();
+  mem.latency_min = 100;
+  mem.latency_max = 400;
+
+  // a load reading its object when the engine reset is requested
+  load_codebook(1);
+  mem.latency_min = 3000;
+  mem.latency_max = 3000;
+  loads = cb_reads;
+  start_codebook(1);
+  while (cb_reads == loads) @(posedge clk);
+  reg_check(RegBankStatus, 32'h6, 32'hF, "bank 1 LOADING");
+  reg_write(RegCtrl, 32'h3);
+  reg_poll(RegStatus, 32'h5, 32'h1, 200_000, "engine reset with a load running");
+  reg_check(RegCbCmd, 32'h0, 32'h4000_0000, "running load dropped");
+  reg_check(RegBankStatus, 32'h2, 32'hF, "bank 1 INVALID after the dropped running load");
+  mem.latency_min = 100;
+  mem.latency_max = 400;
+  clear_faults();
+
+  // bank 1 loads again and its jobs run
+  load_codebook(1);
+  recover_after_reset(0);
+  for (int r = 0; r < 4; r++) begin
+    hd_scene  scene = take_scene();
+    hd_desc_t desc = scene_desc(scene);
+    desc.bank = 8'd1;
+    submit(r, desc, scene, FaultNone);
+  end
+  wait_records(300_000);
+  check_rings_done();
+  reg_read(RegFaultStatus, data);
+  if (data[FsAxiStray]) fail("stray beat reported after the engine resets");
+endtask
+
+// a class-2 event stepped across the end of an engine reset of an idle engine
+task automatic test_meet_engreset_safe();
+  logic [31:0] rdata;
+  bit error;
+  longint unsigned setup_edge, sample_edge, end_edge;
+  longint signed last_out = -1000, first_in = 1000;
+  int unsigned held_out = 0, held_in = 0;
+  int unsigned span;
+  release_watch = 1;
+  bring_up(1, 4);
+  consumer_run = 0;
+  alive_open(0, 1, 0, 32'hFF_FFFF);
+
+  // length of an idle engine reset, to the first read that sees the engine in service
+  apb_transfer(1'b1, RegCtrl, 32'h2, 4'hF, rdata, error, setup_edge);
+  forever begin
+    longint unsigned read_edge;
+    apb_transfer(1'b0, RegStatus, 32'h0, 4'h0, rdata, error, read_edge);
+    if (rdata[0]) begin
+      end_edge = read_edge;
+      break;
+    end
+    if (read_edge - setup_edge > 20_000) begin
+      fail("idle engine reset never ended");
+      return;
+    end
+  end
+  span = int'(end_edge - setup_edge);
+  $display("idle engine reset seen over after %0d cycles", span);
+
+  for (int unsigned delay = (span > 16) ? span - 16 : 0; delay < span + 8; delay++) begin
+    longint signed offset;
+    logic [31:0] status, safe;
+    clear_all_faults();
+    set_class(FsAliveStall, 2);
+    alive_sampled(0, 8'd60, sample_edge);
+    repeat (10) @(posedge clk);
+    fork
+      apb_transfer(1'b1, RegCtrl, 32'h2, 4'hF, rdata, error, setup_edge);
+      begin
+        repeat (delay) @(posedge clk);
+        alive_sampled(0, 8'd60, sample_edge);
+      end
+    join
+    offset = longint'(sample_edge) - longint'(setup_edge);
+    reg_poll(RegStatus, 32'h5, 32'h1, 20_000, "engine reset of the trial");
+    repeat (20) @(posedge clk);
+    reg_read(RegFaultStatus, status);
+    reg_read(RegSafeStatus, safe);
+    if (!status[FsAliveStall])
+      fail($sformatf("stall %0d cycles after the engine reset request lost", offset));
+    if (safe[0]) begin
+      held_in++;
+      if (offset < first_in) first_in = offset;
+    end else begin
+      held_out++;
+      if (offset > last_out) last_out = offset;
+    end
+    restore_classes();
+    clear_all_faults();
+    if (safe[0]) begin
+      reg_write(RegCtrl, 32'h2);
+      reg_poll(RegStatus, 32'h7, 32'h1, 20_000, "engine reset leaving the safe state");
+    end
+  end
+  $display("stalls up to %0d cycles after the request left no safe state, from %0d on kept it",
+           last_out, first_in);
+  if (held_out == 0 || held_in == 0) fail("the sweep does not bracket the end of the engine reset");
+  else if (last_out >= first_in) fail("the safe state steps more than once across the sweep");
+  alive_close(0);
+  clear_all_faults();
+endtask
+
+// a stopped ring refuses ENABLE until a DESC_CONS write or an engine reset
+task automatic stop_ring_once(int ring);
+  mem.write_errors[record_slot(ring, desc_prod[ring])] = 1;
+  submit_scene(ring);
+  reg_poll(ring_reg(ring, OffRingStatus), 32'h3, 32'h2, 200_000, $sformatf("ring %0d stopped", ring
+           ));
+endtask
+
+task automatic test_meet_stop();
+  release_watch = 1;
+  bring_up(1, 4);
+  consumer_run = 1;
+  reg_write(RegRetry, 32'h0);
+  stop_ring_once(1);
+
+  reg_write(ring_reg(1, OffRingCtrl), 32'h51, 1'b1);
+  reg_check(ring_reg(1, OffRingCtrl), 32'h0, 32'h71, "RING_CTRL after an enable of a stopped ring");
+  reg_check(ring_reg(1, OffRingStatus), 32'h2, 32'h3, "ring 1 after an enable while stopped");
+  reg_check(RegProgError, 32'h2, 32'h7F, "PROG_ERROR after an enable of a stopped ring");
+  reg_check(RegFaultStatus, 32'(1 << FsProgError), 32'(1 << FsProgError),
+            "programming error source after an enable of a stopped ring");
+  reg_write(ring_reg(1, OffRingCtrl), 32'h30);
+  reg_check(ring_reg(1, OffRingCtrl), 32'h30, 32'h71, "RING_CTRL clearing ENABLE while stopped");
+  reg_check(ring_reg(1, OffRingStatus), 32'h2, 32'h3, "ring 1 stopped after a PRIORITY write");
+
+  // the recovery's DESC_CONS write clears STOPPED, and its enable is taken
+  reg_write(RegProgError, 32'h7F);
+  clear_faults();
+  recover_ring(1);
+  reg_check(ring_reg(1, OffRingStatus), 32'h1, 32'h3, "ring 1 enabled after the recovery");
+  reg_check(RegProgError, 32'h0, 32'h7F, "PROG_ERROR after the recovery");
+  wait_records(200_000);
+
+  // the engine reset clears STOPPED
+  stop_ring_once(2);
+  consumer_run = 0;
+  reg_write(RegCtrl, 32'h2);
+  reg_poll(RegStatus, 32'h5, 32'h1, 200_000, "engine reset of a stopped ring");
+  reg_check(ring_reg(2, OffRingStatus), 32'h0, 32'h3, "ring 2 after the engine reset");
+  reg_write(ring_reg(2, OffRingCtrl), 32'h1);
+  reg_check(ring_reg(2, OffRingStatus), 32'h1, 32'h3, "ring 2 enabled after the engine reset");
+  reg_write(ring_reg(2, OffRingCtrl), 32'h0);
+  reg_write(RegRetry, 32'h3);
+  clear_faults();
+  recover_after_reset(0);
+  for (int r = 0; r < 4; r++) submit_scene(r);
+  wait_records(200_000);
+  check_rings_done();
+endtask
+
+// a RING_CTRL write stepped across the failed write that stops its ring
+typedef struct {
+  bit refused;
+  logic [31:0] control;
+  logic [31:0] status;
+  logic [31:0] program_errors;
+  longint signed offset;
+} stop_trial_t;
+
+task automatic stop_trial(int unsigned delay, output stop_trial_t trial);
+  logic [31:0] rdata;
+  bit error;
+  longint unsigned setup_edge, release_edge;
+  longint unsigned start = cycle;
+  mem.w_ready_percent = 0;
+  mem.write_errors[record_slot(1, desc_prod[1])] = 1;
+  submit_scene(1);
+  while (!(axi_req.w_valid && mem.writes.size() > 0)) begin
+    @(posedge clk);
+    if (cycle - start > 100_000) begin
+      fail("no record write held on the W channel");
+      break;
+    end
+  end
+  repeat (20) @(posedge clk);
+  fork
+    begin
+      repeat (12) @(posedge clk);
+      apb_transfer(1'b1, ring_reg(1, OffRingCtrl), 32'h51, 4'hF, rdata, error, setup_edge);
+    end
+    begin
+      repeat (delay) @(posedge clk);
+      release_edge = edge_now();
+      mem.w_ready_percent = 100;
+    end
+  join
+  trial.offset  = longint'(release_edge) - longint'(setup_edge);
+  trial.refused = error;
+  reg_poll(ring_reg(1, OffRingStatus), 32'h2, 32'h2, 20_000, "ring 1 stopped in the trial");
+  reg_read(ring_reg(1, OffRingCtrl), trial.control);
+  reg_read(ring_reg(1, OffRingStatus), trial.status);
+  reg_read(RegProgError, trial.program_errors);
+
+  // recovery for the next trial
+  reg_write(RegProgError, 32'h7F);
+  clear_faults();
+  recover_ring(1);
+  wait_records(100_000);
+  host_cons[1] = desc_prod[1];
+  reg_write(ring_reg(1, OffCplHostCons), 32'(host_cons[1]));
+endtask
+
+task automatic test_meet_stop_sweep();
+  longint signed last_taken = -1000, first_refused = 1000;
+  int unsigned taken = 0, refused = 0;
+  release_watch = 1;
+  bring_up(1, 4);
+  consumer_run = 0;
+  reg_write(RegRetry, 32'h0);
+  mem.b_delay_max = 1;
+  mem.aw_ready_percent = 100;
+  for (int unsigned delay = 0; delay < 40; delay++) begin
+    stop_trial_t trial;
+    string what;
+    stop_trial(delay, trial);
+    what = $sformatf("W released %0d cycles after the RING_CTRL write", trial.offset);
+    if (trial.status[1:0] != 2'b10) begin
+      fail($sformatf("%s: RING_STATUS %02x, expected stopped and disabled", what, trial.status[7:0]
+           ));
+    end
+    if (trial.refused) begin
+      refused++;
+      if (trial.offset < first_refused) first_refused = trial.offset;
+      if (trial.control[6:4] != 3'd0 || trial.program_errors[6:0] != 7'h2) begin
+        fail($sformatf(
+             "%s: refused, then RING_CTRL %02x and PROG_ERROR %02x",
+             what,
+             trial.control[7:0],
+             trial.program_errors[6:0]
+             ));
+      end
+    end else begin
+      taken++;
+      if (trial.offset > last_taken) last_taken = trial.offset;
+      if (trial.control[6:4] != 3'd5 || trial.program_errors[6:0] != 7'h0) begin
+        fail($sformatf(
+             "%s: taken, then RING_CTRL %02x and PROG_ERROR %02x",
+             what,
+             trial.control[7:0],
+             trial.program_errors[6:0]
+             ));
+      end
+    end
+  end
+  $display("RING_CTRL against a stop: taken up to %0d, refused from %0d", last_taken,
+           first_refused);
+  if (taken == 0 || refused == 0) fail("RING_CTRL against a stop: the sweep does not bracket it");
+  else if (last_taken >= first_refused)
+    fail("RING_CTRL against a stop: the result steps more than once");
+  mem.w_ready_percent = 70;
+  mem.aw_ready_percent = 70;
+  mem.b_delay_max = 20;
+  reg_write(RegRetry, 32'h3);
+  check_rings_done();
+endtask
+
+// RING_SIZE against prefetched descriptors and an outstanding descriptor read
+task automatic resize_ring(int ring, int size_log2);
+  reg_write(ring_reg(ring, OffRingSize), 32'(size_log2));
+  reg_check(ring_reg(ring, OffRingSize), 32'(size_log2), 32'hF,
+            "RING_SIZE once nothing is prefetched");
+  ring_size_log2[ring] = size_log2;
+  model.rings[ring].size_log2 = size_log2;
+endtask
+
+task automatic test_meet_ringsize();
+  logic [31:0] data;
+  release_watch = 1;
+  bring_up(1, 4);
+  consumer_run = 1;
+  reg_write(RegCtrl, 32'h0);
+  submit_scene(0);
+  submit_scene(0);
+  reg_poll(ring_reg(0, OffRingStatus), 32'hF0, 32'h20, 20_000, "two descriptors prefetched");
+  reg_write(ring_reg(0, OffRingCtrl), 32'h0);
+  reg_poll(ring_reg(0, OffRingStatus), 32'h5, 32'h4, 20_000, "ring 0 disabled and idle");
+  reg_write(ring_reg(0, OffRingSize), 32'h5, 1'b1);
+  reg_check(ring_reg(0, OffRingSize), 32'h4, 32'hF, "RING_SIZE with descriptors prefetched");
+  reg_check(RegProgError, 32'h1, 32'h7F, "PROG_ERROR of RING_SIZE with descriptors prefetched");
+
+  // a DESC_CONS write drops them
+  reg_write(ring_reg(0, OffDescCons), 32'h0);
+  reg_check(ring_reg(0, OffRingStatus), 32'h04, 32'hF5, "ring 0 after the DESC_CONS write");
+  resize_ring(0, 5);
+  reg_write(RegProgError, 32'h7F);
+  clear_faults();
+  reg_write(stream_reg(StreamDesc0, OffStreamCtrl), 32'h8000_0101);
+  reg_write(ring_reg(0, OffRingCtrl), 32'h1);
+  reg_write(RegCtrl, 32'h1);
+  wait_records(200_000);
+
+  // a descriptor read still outstanding is discarded when it lands
+  reg_write(RegCtrl, 32'h0);
+  mem.latency_min = 3000;
+  mem.latency_max = 3000;
+  submit_scene(0);
+  while (mem.reads_outstanding == 0) @(posedge clk);
+  reg_write(ring_reg(0, OffRingCtrl), 32'h0);
+  reg_poll(ring_reg(0, OffRingStatus), 32'h5, 32'h4, 20_000, "ring 0 disabled with a read out");
+  reg_write(ring_reg(0, OffRingSize), 32'h4, 1'b1);
+  reg_check(ring_reg(0, OffRingSize), 32'h5, 32'hF, "RING_SIZE with a descriptor read outstanding");
+  reg_read(ring_reg(0, OffDescCons), data);
+  reg_write(ring_reg(0, OffDescCons), data);
+  while (mem.reads_outstanding > 0) @(posedge clk);
+  repeat (50) @(posedge clk);
+  reg_check(ring_reg(0, OffRingStatus), 32'h04, 32'hF5, "ring 0 after the discarded read");
+  resize_ring(0, 4);
+  mem.latency_min = 100;
+  mem.latency_max = 400;
+  reg_write(RegProgError, 32'h7F);
+  clear_faults();
+  reg_write(stream_reg(StreamDesc0, OffStreamCtrl), 32'h8000_0101);
+  reg_write(ring_reg(0, OffRingCtrl), 32'h1);
+  reg_write(RegCtrl, 32'h1);
+  for (int r = 0; r < 4; r++) submit_scene(r);
+  wait_records(200_000);
+  check_rings_done();
+endtask
+
+// an undefined calibration address while a set is in use
+task automatic test_meet_cal();
+  release_watch = 1;
+  bring_up(1, 4);
+  consumer_run = 1;
+  mem.latency_min = 3000;
+  mem.latency_max = 3000;
+  submit_scene(0);
+  wait_admitted(0, desc_prod[0] - 16'd1);
+  reg_write(RegCalBase + 12'(4 * Cfg.MaxVirt), 32'h0000_3000, 1'b1);
+  reg_write(RegCalBase + RegCalSetStride + 12'(4 * Cfg.MaxVirt), 32'h0000_3000, 1'b1);
+  repeat (8) @(posedge clk);
+  reg_check(RegProgError, 32'h0, 32'h7F, "PROG_ERROR after undefined calibration writes");
+  reg_check(RegFaultStatus, 32'h0, 32'(1 << FsProgError),
+            "programming error source after undefined calibration writes");
+  refused_write(RegCalBase, 32'h0000_3000, 6, "calibration of a set in use");
+  mem.latency_min = 100;
+  mem.latency_max = 400;
+  wait_records(200_000);
+  check_rings_done();
+endtask
+
+// RETRY lowered while a record is being retried
+task automatic held_retry(int ring, int unsigned lowered_after, int unsigned new_retry);
+  longint unsigned slot = record_slot(ring, desc_prod[ring]);
+  int unsigned errors = write_errors_seen;
+  string what = $sformatf("RETRY lowered to %0d after %0d writes", new_retry, lowered_after);
+  record_writes.delete(slot);
+  mem.write_errors[slot] = 10;
+  mem.w_ready_percent = 0;
+  submit_scene(ring);
+  for (int unsigned w = 1; w <= lowered_after; w++) begin
+    while (writes_to(slot) < w) @(posedge clk);
+    if (w < lowered_after) begin
+      mem.w_ready_percent = 100;
+      while (write_errors_seen < errors + w) @(posedge clk);
+      mem.w_ready_percent = 0;
+    end
+  end
+  reg_write(RegRetry, 32'(new_retry));
+  mem.w_ready_percent = 100;
+  reg_poll(ring_reg(ring, OffRingStatus), 32'h3, 32'h2, 200_000, {what, ": ring stopped"});
+  repeat (5000) @(posedge clk);
+  if (writes_to(slot) != lowered_after) begin
+    fail($sformatf("%s: %0d writes of the record", what, writes_to(slot)));
+  end
+  reg_check(RegFaultStatus, 32'(1 << FsRecRetry), 32'(1 << FsRecRetry), {what, ": retry source"});
+  mem.write_errors.delete(slot);
+  mem.w_ready_percent = 70;
+  reg_write(RegRetry, 32'h3);
+  clear_faults();
+  recover_ring(ring);
+  wait_records(200_000);
+endtask
+
+task automatic test_meet_retry();
+  release_watch = 1;
+  bring_up(1, 4);
+  consumer_run = 1;
+  mem.b_delay_max = 100;
+  reg_write(RegRetry, 32'h3);
+  held_retry(0, 2, 1);
+  held_retry(1, 1, 0);
+  held_retry(2, 3, 1);
+  for (int r = 0; r < 4; r++) submit_scene(r);
+  wait_records(200_000);
+  check_rings_done();
+endtask
+
+// SKIP_LIMIT lowered below and to a running skip count
+task automatic skip_build(int failures);
+  for (int f = 0; f < failures; f++) begin
+    hd_scene scene = take_scene();
+    submit(0, scene_desc(scene), scene, FaultSnapCrc, CorruptNone, CorruptCrc);
+  end
+  wait_records(200_000);
+  reg_check(stream_reg(StreamSnap0, OffStreamStatus), {7'h0, 1'b1, 8'(failures), 16'h0},
+            32'h1FF_0000, $sformatf("snapshot stream after %0d failures", failures));
+  clear_faults();
+endtask
+
+task automatic test_meet_skip_limit();
+  release_watch = 1;
+  bring_up(1, 4);
+  consumer_run = 1;
+  reg_write(stream_reg(StreamSnap0, OffStreamCtrl), 32'h104);
+  submit_scene(0);
+  wait_records(200_000);
+
+  // a count equal to the new limit raises nothing
+  skip_build(2);
+  reg_write(RegSkipLimit, 32'h2);
+  submit_scene(0);
+  wait_records(200_000);
+  reg_check(RegFaultStatus, 32'h0, 32'(1 << FsE2eResync), "count equal to the lowered limit");
+  reg_check(stream_reg(StreamSnap0, OffStreamStatus), 32'h100_0000, 32'h1FF_0000,
+            "snapshot stream after the commit");
+
+  // a count above it is kept until the next header beat, which caps it
+  reg_write(RegSkipLimit, 32'h10);
+  skip_build(3);
+  reg_write(RegSkipLimit, 32'h2);
+  repeat (20) @(posedge clk);
+  reg_check(stream_reg(StreamSnap0, OffStreamStatus), 32'h103_0000, 32'h1FF_0000,
+            "count kept after the limit is lowered");
+  reg_check(RegFaultStatus, 32'h0, 32'(1 << FsE2eResync), "no resync before the next header");
+  submit_scene(0);
+  wait_records(200_000);
+  reg_check(RegFaultStatus, 32'(1 << FsE2eResync), 32'(1 << FsE2eResync),
+            "resync source at the header after the limit was lowered");
+  reg_check(stream_reg(StreamSnap0, OffStreamStatus), 32'h100_0000, 32'h1FF_0000,
+            "snapshot stream after the capped count");
+  reg_write(RegSkipLimit, 32'h10);
+  clear_faults();
+  for (int r = 0; r < 4; r++) submit_scene(r);
+  wait_records(200_000);
+  check_rings_done();
+endtask
+
+// WATCHDOG lowered below the stall count of a held stage
+task automatic test_meet_watchdog();
+  release_watch = 1;
+  bring_up(1, 4);
+  consumer_run = 1;
+  submit_scene(0);
+  wait_records(200_000);
+  clear_faults();
+  mem.latency_min = 20_000;
+  mem.latency_max = 20_000;
+  submit_scene(1);
+  while (mem.reads_outstanding == 0) @(posedge clk);
+  repeat (3000) @(posedge clk);
+  reg_check(RegFaultStatus, 32'h0, 32'(1 << FsWatchdog), "no watchdog at the reset bound");
+  reg_write(RegWatchdog, 32'd1000);
+  reg_check(RegFaultStatus, 32'(1 << FsWatchdog), 32'(1 << FsWatchdog),
+            "watchdog in the read after the bound is lowered");
+  reg_check(RegSafeStatus, 32'h2, 32'h2, "own counter held after the bound is lowered");
+  reg_write(RegFaultStatus, 32'(1 << FsWatchdog));
+  repeat (3000) @(posedge clk);
+  reg_check(RegFaultStatus, 32'h0, 32'(1 << FsWatchdog), "watchdog raised again in one hang");
+  mem.latency_min = 100;
+  mem.latency_max = 400;
+  reg_write(RegWatchdog, 32'h1_0000);
+  wait_records(200_000);
+  check_rings_done();
+endtask
+
+// self-test setup writes during an engine reset
+task automatic test_meet_st_engreset();
+  int unsigned fetches;
+  release_watch = 1;
+  bring_up(1, 4);
+  consumer_run = 0;
+  st_place(cases.scenes[0]);
+  st_program(cases.scenes[0], 0);
+  reg_write(RegFaultEnable, 32'h1F_FFFF & ~32'(1 << FsStMismatch));
+
+  // a busy self-test refuses the write during the drain, and is dropped by it
+  mem.latency_min = 3000;
+  mem.latency_max = 3000;
+  fetches = st_fetches;
+  reg_write(RegStCtrl, 32'h2);
+  wait_fetch(fetches, "self-test before the engine reset");
+  reg_write(RegCtrl, 32'h2);
+  reg_check(RegStatus, 32'h4, 32'h4, "engine reset draining with the self-test busy");
+  reg_write(RegStExpSig, 32'h1111_1111, 1'b1);
+  reg_check(RegProgError, 32'h20, 32'h7F, "PROG_ERROR of a setup write in the drain");
+  reg_poll(RegStatus, 32'h5, 32'h1, 200_000, "engine reset with the self-test busy");
+  reg_check(RegStStatus, 32'h0, 32'h3, "self-test dropped by the engine reset");
+  reg_write(RegStExpSig, 32'h2222_2222);
+  reg_check(RegStExpSig, 32'h2222_2222, '1, "setup write after the engine reset");
+
+  // a pending self-test refuses it during the drain and after
+  reg_write(RegProgError, 32'h7F);
+  reg_write(RegStCtrl, 32'h2);
+  submit_scene(0);
+  reg_write(RegCtrl, 32'h2);
+  reg_write(RegStExpSig, 32'h3333_3333, 1'b1);
+  reg_poll(RegStatus, 32'h5, 32'h1, 200_000, "engine reset with the self-test pending");
+  reg_check(RegStStatus, 32'h1, 32'h3, "pending self-test kept by the engine reset");
+  reg_write(RegStExpSig, 32'h4444_4444, 1'b1);
+  reg_check(RegStExpSig, 32'h2222_2222, '1, "ST_EXP_SIG after refused writes");
+  reg_write(RegStCtrl, 32'h4);
+  reg_write(RegStExpSig, 32'h5555_5555);
+  reg_check(RegStExpSig, 32'h5555_5555, '1, "setup write once nothing is pending");
+  mem.latency_min = 100;
+  mem.latency_max = 400;
+  reg_write(RegProgError, 32'h7F);
+  reg_write(RegFaultEnable, 32'h1F_FFFF);
+  clear_faults();
+  recover_after_reset(0);
+  wait_records(200_000);
+  check_rings_done();
+endtask
+
+// admission against a CB_CMD START or a POISON_RINGS write, stepped across the descriptor's arrival
+localparam int unsigned MeetLatency = 200;
+
+longint unsigned desc_ar_edge[4];
+
+always @(posedge clk) begin
+  if (rst_n && axi_req.ar_valid && axi_rsp.ar_ready && axi_req.ar.id < 4) begin
+    desc_ar_edge[axi_req.ar.id] = edge_now();
+  end
+end
+
+task automatic admit_trial(bit poison, int delay, inout int content, output bit used_old,
+                           output int unsigned length);
+  hd_scene scene = cases.scenes[delay&7];
+  hd_desc_t desc = scene_desc(scene);
+  logic [15:0] index = desc_prod[0];
+  longint unsigned previous_ar = desc_ar_edge[0];
+  longint unsigned start = cycle;
+  int unsigned loads;
+  hd_expect job;
+
+  if (!poison) begin
+    bytes_t payload = codebook_payload(content == 0);
+    bytes_t object;
+    int mark_offset;
+    object = build_object(stream_id(StreamCodebook), cb_counter, payload, CorruptNone, mark_offset);
+    cb_counter++;
+    mem.write_bytes(cb_addr(1), object);
+    reg_write(RegCbAddrLo, 32'(cb_addr(1)));
+    reg_write(RegCbAddrHi, 32'(cb_addr(1) >> 32));
+    desc.bank = 8'd1;
+  end else begin
+    // a run of poisoned jobs would take the stream past its skip limit
+    reg_write(stream_reg(StreamSnap0, OffStreamCtrl), 32'h8000_0101);
+  end
+  mem.w_ready_percent = 0;
+  submit(0, desc, (!poison && content == 1) ? mirror_scene(scene) : scene, FaultNone);
+  while (desc_ar_edge[0] == previous_ar) begin
+    @(posedge clk);
+    if (cycle - start > 20_000) begin
+      fail("descriptor never read");
+      return;
+    end
+  end
+
+  loads = cb_reads;
+  meet_write_at(edge_plus(desc_ar_edge[0], int'(MeetLatency) + delay),
+                poison ? RegPoisonRings : RegCbCmd, poison ? 32'h1 : 32'h8000_0001, 1'b0, length);
+
+  // a running job reads its snapshot at once, and a load waits for a job that holds its bank
+  repeat (400) @(posedge clk);
+  if (poison) used_old = snap_first_ar.exists(snap_addr(0, index) & ~64'h1FFF);
+  else used_old = cb_reads == loads;
+  job = model.rings[0].expected[int'(index)];
+  if (!used_old) begin
+    job.fault = poison ? FaultAlive : FaultBankInvalid;
+    job.scene = null;
+  end
+  mem.w_ready_percent = 100;
+  wait_records(100_000);
+  host_cons[0] = desc_prod[0];
+  reg_write(ring_reg(0, OffCplHostCons), 32'(host_cons[0]));
+  if (poison) begin
+    reg_write(RegPoisonRings, 32'h0);
+  end else begin
+    finish_codebook(1, 1'b1);
+    content = 1 - content;
+  end
+endtask
+
+task automatic admit_sweep(bit poison, output int boundary, output int unsigned write_length);
+  string what = poison ? "POISON_RINGS" : "CB_CMD START";
+  int last_new = -1000, first_old = 1000;
+  int unsigned old_count = 0, new_count = 0;
+  int content = 0;
+  mem.latency_min = MeetLatency;
+  mem.latency_max = MeetLatency;
+  mem.aw_ready_percent = 100;
+  for (int delay = -10; delay < 30; delay++) begin
+    bit used_old;
+    int unsigned length;
+    admit_trial(poison, delay, content, used_old, length);
+    if (delay == -10) write_length = length;
+    else if (length != write_length) fail({what, ": writes of different lengths"});
+    if (used_old) begin
+      old_count++;
+      if (delay < first_old) first_old = delay;
+    end else begin
+      new_count++;
+      if (delay > last_new) last_new = delay;
+    end
+  end
+  $display("%s of %0d cycles against admission: new value up to delay %0d, old value from %0d",
+           what, write_length, last_new, first_old);
+  if (old_count == 0 || new_count == 0) fail({what, ": the sweep does not bracket the admission"});
+  else if (last_new >= first_old) fail({what, ": the result steps more than once"});
+  boundary = last_new;
+  mem.latency_min = 100;
+  mem.latency_max = 400;
+  mem.w_ready_percent = 70;
+  mem.aw_ready_percent = 70;
+endtask
+
+// A job admitted in the cycle of pready takes the new POISON_RINGS but holds a bank that a START
+// names, so with writes of equal length the START boundary lies one cycle before the other.
+task automatic test_meet_admit();
+  int load_boundary, poison_boundary;
+  int unsigned load_length, poison_length;
+  release_watch = 1;
+  bring_up(2, 1);
+  consumer_run = 0;
+  admit_sweep(1'b0, load_boundary, load_length);
+  alive_open(0, 1, 0, 32'hFF_FFFF);
+  alive_stall(0, 8'd90);
+  admit_sweep(1'b1, poison_boundary, poison_length);
+  if (load_boundary - poison_boundary != int'(poison_length) - int'(load_length) - 1) begin
+    fail($sformatf(
+         "CB_CMD START of %0d cycles poisons up to delay %0d, POISON_RINGS of %0d cycles up to %0d",
+         load_length,
+         load_boundary,
+         poison_length,
+         poison_boundary
+         ));
+  end
+  alive_close(0);
+  clear_all_faults();
+  check_rings_done();
+endtask
+
+string meet_test_names[$] = '{
+    "meet_timer",
+    "meet_rw1c",
+    "meet_alive",
+    "meet_reset_access",
+    "meet_rr",
+    "meet_engreset",
+    "meet_engreset_safe",
+    "meet_stop",
+    "meet_stop_sweep",
+    "meet_ringsize",
+    "meet_cal",
+    "meet_retry",
+    "meet_skip_limit",
+    "meet_watchdog",
+    "meet_st_engreset",
+    "meet_admit"
+};
+
+`HD_TB_TEST(meet_timer)
+`HD_TB_TEST(meet_rw1c)
+`HD_TB_TEST(meet_alive)
+`HD_TB_TEST(meet_reset_access)
+`HD_TB_TEST(meet_rr)
+`HD_TB_TEST(meet_engreset)
+`HD_TB_TEST(meet_engreset_safe)
+`HD_TB_TEST(meet_stop)
+`HD_TB_TEST(meet_stop_sweep)
+`HD_TB_TEST(meet_ringsize)
+`HD_TB_TEST(meet_cal)
+`HD_TB_TEST(meet_retry)
+`HD_TB_TEST(meet_skip_limit)
+`HD_TB_TEST(meet_watchdog)
+`HD_TB_TEST(meet_st_engreset)
+`HD_TB_TEST(meet_admit)
