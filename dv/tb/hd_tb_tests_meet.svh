@@ -1109,8 +1109,15 @@ task automatic test_meet_st_engreset();
   check_rings_done();
 endtask
 
-// admission against a CB_CMD START or a POISON_RINGS write, stepped across the descriptor's arrival
+// admission against a CB_CMD START, a POISON_RINGS write or a calibration write, stepped
+// across the descriptor's arrival
 localparam int unsigned MeetLatency = 200;
+
+typedef enum int {
+  MeetLoad,
+  MeetPoison,
+  MeetCalibration
+} meet_write_e;
 
 longint unsigned desc_ar_edge[4];
 
@@ -1120,17 +1127,19 @@ always @(posedge clk) begin
   end
 end
 
-task automatic admit_trial(bit poison, int delay, inout int content, output bit used_old,
+task automatic admit_trial(meet_write_e kind, int delay, inout int content, output bit used_old,
                            output int unsigned length);
   hd_scene scene = cases.scenes[delay&7];
   hd_desc_t desc = scene_desc(scene);
   logic [15:0] index = desc_prod[0];
   longint unsigned previous_ar = desc_ar_edge[0];
   longint unsigned start = cycle;
+  logic [31:0] rdata;
+  bit error;
   int unsigned loads;
   hd_expect job;
 
-  if (!poison) begin
+  if (kind == MeetLoad) begin
     bytes_t payload = codebook_payload(content == 0);
     bytes_t object;
     int mark_offset;
@@ -1140,12 +1149,12 @@ task automatic admit_trial(bit poison, int delay, inout int content, output bit 
     reg_write(RegCbAddrLo, 32'(cb_addr(1)));
     reg_write(RegCbAddrHi, 32'(cb_addr(1) >> 32));
     desc.bank = 8'd1;
-  end else begin
+  end else if (kind == MeetPoison) begin
     // a run of poisoned jobs would take the stream past its skip limit
     reg_write(stream_reg(StreamSnap0, OffStreamCtrl), 32'h8000_0101);
   end
   mem.w_ready_percent = 0;
-  submit(0, desc, (!poison && content == 1) ? mirror_scene(scene) : scene, FaultNone);
+  submit(0, desc, (kind == MeetLoad && content == 1) ? mirror_scene(scene) : scene, FaultNone);
   while (desc_ar_edge[0] == previous_ar) begin
     @(posedge clk);
     if (cycle - start > 20_000) begin
@@ -1154,33 +1163,53 @@ task automatic admit_trial(bit poison, int delay, inout int content, output bit 
     end
   end
 
+  // the calibration write keeps the reset coefficient, so the job's result is the same either way
   loads = cb_reads;
-  meet_write_at(edge_plus(desc_ar_edge[0], int'(MeetLatency) + delay),
-                poison ? RegPoisonRings : RegCbCmd, poison ? 32'h1 : 32'h8000_0001, 1'b0, length);
+  case (kind)
+    MeetLoad:
+    meet_write_at(edge_plus(desc_ar_edge[0], int'(MeetLatency) + delay), RegCbCmd, 32'h8000_0001,
+                  1'b0, length);
+    MeetPoison:
+    meet_write_at(edge_plus(desc_ar_edge[0], int'(MeetLatency) + delay), RegPoisonRings, 32'h1,
+                  1'b0, length);
+    default:
+    meet_access(edge_plus(desc_ar_edge[0], int'(MeetLatency) + delay), 1'b1, RegCalBase,
+                32'h0000_4000, rdata, error, length);
+  endcase
 
   // a running job reads its snapshot at once, and a load waits for a job that holds its bank
   repeat (400) @(posedge clk);
-  if (poison) used_old = snap_first_ar.exists(snap_addr(0, index) & ~64'h1FFF);
-  else used_old = cb_reads == loads;
+  case (kind)
+    MeetLoad: used_old = cb_reads == loads;
+    MeetPoison: used_old = snap_first_ar.exists(snap_addr(0, index) & ~64'h1FFF);
+    default: used_old = error;
+  endcase
   job = model.rings[0].expected[int'(index)];
-  if (!used_old) begin
-    job.fault = poison ? FaultAlive : FaultBankInvalid;
+  if (!used_old && kind != MeetCalibration) begin
+    job.fault = (kind == MeetPoison) ? FaultAlive : FaultBankInvalid;
     job.scene = null;
+  end
+  if (kind == MeetCalibration) begin
+    reg_check(RegProgError, used_old ? 32'h40 : 32'h0, 32'h7F, $sformatf(
+              "PROG_ERROR after a calibration write at delay %0d", delay));
+    reg_write(RegProgError, 32'h7F);
+    clear_faults();
   end
   mem.w_ready_percent = 100;
   wait_records(100_000);
   host_cons[0] = desc_prod[0];
   reg_write(ring_reg(0, OffCplHostCons), 32'(host_cons[0]));
-  if (poison) begin
+  if (kind == MeetPoison) begin
     reg_write(RegPoisonRings, 32'h0);
-  end else begin
+  end else if (kind == MeetLoad) begin
     finish_codebook(1, 1'b1);
     content = 1 - content;
   end
 endtask
 
-task automatic admit_sweep(bit poison, output int boundary, output int unsigned write_length);
-  string what = poison ? "POISON_RINGS" : "CB_CMD START";
+task automatic admit_sweep(meet_write_e kind, output int boundary,
+                           output int unsigned write_length);
+  string what = kind.name();
   int last_new = -1000, first_old = 1000;
   int unsigned old_count = 0, new_count = 0;
   int content = 0;
@@ -1190,9 +1219,12 @@ task automatic admit_sweep(bit poison, output int boundary, output int unsigned 
   for (int delay = -10; delay < 30; delay++) begin
     bit used_old;
     int unsigned length;
-    admit_trial(poison, delay, content, used_old, length);
+    admit_trial(kind, delay, content, used_old, length);
+    // a refused calibration write may take a cycle more
     if (delay == -10) write_length = length;
-    else if (length != write_length) fail({what, ": writes of different lengths"});
+    else if (length != write_length && kind != MeetCalibration) begin
+      fail({what, ": writes of different lengths"});
+    end
     if (used_old) begin
       old_count++;
       if (delay < first_old) first_old = delay;
@@ -1201,7 +1233,7 @@ task automatic admit_sweep(bit poison, output int boundary, output int unsigned 
       if (delay > last_new) last_new = delay;
     end
   end
-  $display("%s of %0d cycles against admission: new value up to delay %0d, old value from %0d",
+  $display("%s write of %0d cycles against admission: new value up to delay %0d, old from %0d",
            what, write_length, last_new, first_old);
   if (old_count == 0 || new_count == 0) fail({what, ": the sweep does not bracket the admission"});
   else if (last_new >= first_old) fail({what, ": the result steps more than once"});
@@ -1213,17 +1245,19 @@ task automatic admit_sweep(bit poison, output int boundary, output int unsigned 
 endtask
 
 // A job admitted in the cycle of pready takes the new POISON_RINGS but holds a bank that a START
-// names, so with writes of equal length the START boundary lies one cycle before the other.
+// names, and one admitted in the first cycle of an access phase refuses a calibration write. So
+// the boundaries of the three sweeps lie at fixed distances, given the lengths of the writes.
 task automatic test_meet_admit();
-  int load_boundary, poison_boundary;
-  int unsigned load_length, poison_length;
+  int load_boundary, poison_boundary, calibration_boundary;
+  int unsigned load_length, poison_length, calibration_length;
   release_watch = 1;
   bring_up(2, 1);
   consumer_run = 0;
-  admit_sweep(1'b0, load_boundary, load_length);
+  admit_sweep(MeetLoad, load_boundary, load_length);
+  admit_sweep(MeetCalibration, calibration_boundary, calibration_length);
   alive_open(0, 1, 0, 32'hFF_FFFF);
   alive_stall(0, 8'd90);
-  admit_sweep(1'b1, poison_boundary, poison_length);
+  admit_sweep(MeetPoison, poison_boundary, poison_length);
   if (load_boundary - poison_boundary != int'(poison_length) - int'(load_length) - 1) begin
     fail($sformatf(
          "CB_CMD START of %0d cycles poisons up to delay %0d, POISON_RINGS of %0d cycles up to %0d",
@@ -1233,8 +1267,50 @@ task automatic test_meet_admit();
          poison_boundary
          ));
   end
+  if (calibration_boundary - poison_boundary != int'(poison_length) - 3) begin
+    fail($sformatf(
+         "calibration write taken up to delay %0d, POISON_RINGS of %0d cycles new up to %0d",
+         calibration_boundary,
+         poison_length,
+         poison_boundary
+         ));
+  end
   alive_close(0);
   clear_all_faults();
+  check_rings_done();
+endtask
+
+// RANK_FLOOR is copied into each job at its admission
+task automatic test_meet_rank_copy();
+  logic [15:0] index;
+  release_watch = 1;
+  bring_up(1, 4);
+  consumer_run = 1;
+  mem.latency_min = 2000;
+  mem.latency_max = 2000;
+  submit_scene(0);
+  wait_admitted(0, desc_prod[0] - 16'd1);
+  reg_write(RegRankFloor, 32'hFF_FFFF);
+  index = desc_prod[1];
+  submit_scene(1);
+  model.rings[1].expected[int'(index)].scene = null;
+  wait_records(200_000);
+  if (model.rings[1].accepted.exists(int'(index))) begin
+    bytes_t data = model.rings[1].accepted[int'(index)];
+    if (data[24] != 8'd0 || data[25] != 8'd0 || data[23] != 8'h01) begin
+      fail($sformatf(
+           "job admitted after a RANK_FLOOR of FFFFFF: rank %0d, %0d peaks, status %02x",
+           data[24],
+           data[25],
+           data[23]
+           ));
+    end
+  end
+  mem.latency_min = 100;
+  mem.latency_max = 400;
+  reg_write(RegRankFloor, ResetRankFloor);
+  for (int r = 0; r < 4; r++) submit_scene(r);
+  wait_records(200_000);
   check_rings_done();
 endtask
 
@@ -1254,7 +1330,8 @@ string meet_test_names[$] = '{
     "meet_skip_limit",
     "meet_watchdog",
     "meet_st_engreset",
-    "meet_admit"
+    "meet_admit",
+    "meet_rank_copy"
 };
 
 `HD_TB_TEST(meet_timer)
@@ -1273,3 +1350,4 @@ string meet_test_names[$] = '{
 `HD_TB_TEST(meet_watchdog)
 `HD_TB_TEST(meet_st_engreset)
 `HD_TB_TEST(meet_admit)
+`HD_TB_TEST(meet_rank_copy)
