@@ -1314,6 +1314,133 @@ task automatic test_meet_rank_copy();
   check_rings_done();
 endtask
 
+// a second DESC_PROD write close behind the first, which starts a prefetch
+longint unsigned snap_ar_edge[4];
+longint unsigned desc_ar_addr[$];
+
+always @(posedge clk) begin
+  if (rst_n && axi_req.ar_valid && axi_rsp.ar_ready) begin
+    if (axi_req.ar.id == 0) desc_ar_addr.push_back(64'(axi_req.ar.addr));
+    if (axi_req.ar.id >= 4 && axi_req.ar.id < 8) snap_ar_edge[axi_req.ar.id-4] = edge_now();
+  end
+end
+
+task automatic test_meet_desc_prod();
+  int unsigned first_length, length;
+  longint unsigned first_edge;
+  release_watch = 1;
+  bring_up(1, 1);
+  consumer_run = 0;
+  for (int gap = 0; gap < 14; gap++) begin
+    string what = $sformatf("DESC_PROD written again %0d cycles after the first write", gap);
+    logic [15:0] first = desc_prod[0];
+    int unsigned slots_before = desc_slots_read[0];
+    longint unsigned first_slot = desc_base(0) + 64 * longint'(first % 16);
+    reg_write(RegCtrl, 32'h0);
+    for (int j = 0; j < 2; j++) begin
+      hd_scene scene = take_scene();
+      submit(0, scene_desc(scene), scene, FaultNone, CorruptNone, CorruptNone, -1, -1, 0);
+    end
+    desc_ar_addr.delete();
+    first_edge = edge_now() + 2;
+    meet_write_at(first_edge, ring_reg(0, OffDescProd), 32'(first + 16'd1), 1'b0, first_length);
+    meet_write_at(first_edge + first_length + 1 + gap, ring_reg(0, OffDescProd), 32'(first + 16'd2),
+                  1'b0, length);
+    repeat (1500) @(posedge clk);
+    reg_check(ring_reg(0, OffRingStatus), 32'h20, 32'hF0, {what, ": prefetched descriptors"});
+
+    // both slots read once, the first one first
+    if (desc_slots_read[0] - slots_before != 2) begin
+      fail($sformatf("%s: %0d descriptor slots read", what, desc_slots_read[0] - slots_before));
+    end
+    if (desc_ar_addr.size() == 0 || desc_ar_addr[0] != first_slot) begin
+      fail({what, ": first descriptor read not at the slot of DESC_CONS"});
+    end
+    reg_write(RegCtrl, 32'h1);
+    wait_records(100_000);
+    host_cons[0] = desc_prod[0];
+    reg_write(ring_reg(0, OffCplHostCons), 32'(host_cons[0]));
+  end
+  check_rings_done();
+endtask
+
+// RESYNC stepped across the header check of a replayed snapshot object
+task automatic resync_trial(int delay, output bit checked_before);
+  hd_scene scene = take_scene();
+  logic [15:0] index = desc_prod[0];
+  longint unsigned previous_ar = snap_ar_edge[0];
+  longint unsigned start = cycle;
+  logic [31:0] status;
+  int unsigned length;
+  hd_expect job;
+
+  mem.w_ready_percent = 0;
+  submit(0, scene_desc(scene), scene, FaultSnapCounter, CorruptNone, CorruptReplay);
+  while (snap_ar_edge[0] == previous_ar) begin
+    @(posedge clk);
+    if (cycle - start > 20_000) begin
+      fail("snapshot never read");
+      return;
+    end
+  end
+  meet_write_at(edge_plus(snap_ar_edge[0], int'(MeetLatency) + delay), stream_reg(
+                StreamSnap0, OffStreamCtrl), 32'h8000_0101, 1'b0, length);
+  repeat (300) @(posedge clk);
+
+  // a header checked after the RESYNC passes and commits, one checked before it keeps its fault
+  reg_read(stream_reg(StreamSnap0, OffStreamStatus), status);
+  checked_before = !status[24];
+  job = model.rings[0].expected[int'(index)];
+  if (!checked_before) begin
+    job.fault = FaultNone;
+    job.scene = scene;
+  end
+  mem.w_ready_percent = 100;
+  wait_records(100_000);
+  host_cons[0] = desc_prod[0];
+  reg_write(ring_reg(0, OffCplHostCons), 32'(host_cons[0]));
+
+  // the next object passes either way
+  submit_scene(0);
+  wait_records(100_000);
+  host_cons[0] = desc_prod[0];
+  reg_write(ring_reg(0, OffCplHostCons), 32'(host_cons[0]));
+  clear_faults();
+endtask
+
+task automatic test_meet_resync();
+  int last_after = -1000, first_before = 1000;
+  int unsigned before_count = 0, after_count = 0;
+  release_watch = 1;
+  bring_up(1, 1);
+  consumer_run = 0;
+  submit_scene(0);
+  wait_records(100_000);
+  mem.latency_min = MeetLatency;
+  mem.latency_max = MeetLatency;
+  mem.aw_ready_percent = 100;
+  for (int delay = -8; delay < 24; delay++) begin
+    bit checked_before;
+    resync_trial(delay, checked_before);
+    if (checked_before) begin
+      before_count++;
+      if (delay < first_before) first_before = delay;
+    end else begin
+      after_count++;
+      if (delay > last_after) last_after = delay;
+    end
+  end
+  $display("RESYNC against a header check: header after it up to delay %0d, before it from %0d",
+           last_after, first_before);
+  if (before_count == 0 || after_count == 0) fail("RESYNC: the sweep does not bracket the header");
+  else if (last_after >= first_before) fail("RESYNC: the result steps more than once");
+  mem.latency_min = 100;
+  mem.latency_max = 400;
+  mem.w_ready_percent = 70;
+  mem.aw_ready_percent = 70;
+  check_rings_done();
+endtask
+
 string meet_test_names[$] = '{
     "meet_timer",
     "meet_rw1c",
@@ -1331,7 +1458,9 @@ string meet_test_names[$] = '{
     "meet_watchdog",
     "meet_st_engreset",
     "meet_admit",
-    "meet_rank_copy"
+    "meet_rank_copy",
+    "meet_desc_prod",
+    "meet_resync"
 };
 
 `HD_TB_TEST(meet_timer)
@@ -1351,3 +1480,5 @@ string meet_test_names[$] = '{
 `HD_TB_TEST(meet_st_engreset)
 `HD_TB_TEST(meet_admit)
 `HD_TB_TEST(meet_rank_copy)
+`HD_TB_TEST(meet_desc_prod)
+`HD_TB_TEST(meet_resync)
