@@ -1244,7 +1244,7 @@ task automatic admit_sweep(meet_write_e kind, output int boundary,
   mem.aw_ready_percent = 70;
 endtask
 
-// A job admitted in the cycle of pready takes the new POISON_RINGS but holds a bank that a START
+// a job admitted in the cycle of pready takes the new POISON_RINGS but holds a bank that a START
 // names, and one admitted in the first cycle of an access phase refuses a calibration write. So
 // the boundaries of the three sweeps lie at fixed distances, given the lengths of the writes.
 task automatic test_meet_admit();
