@@ -369,6 +369,13 @@ module tb;
   // forwarded register blocks answer one cycle after the request
   int unsigned st_forwards = 0;
 
+  // coefficient v of either set is defined for v below Vmax, every other calibration address is not
+  function automatic bit cal_defined(logic [11:0] addr);
+    return addr[1:0] == 2'b00 && int'(addr[7:2]) < Cfg.MaxVirt;
+  endfunction
+
+  localparam logic [11:0] CalLastSet1 = RegCalBase + RegCalSetStride + 12'(4 * (Cfg.MaxVirt - 1));
+
   always @(posedge clk) begin
     safety_rsp <= '0;
     cal_rsp <= '0;
@@ -380,7 +387,8 @@ module tb;
     end
     if (cal_req.valid) begin
       cal_rsp.valid <= 1'b1;
-      cal_rsp.rdata <= {20'hCA100, cal_req.addr};
+      cal_rsp.error <= !cal_defined(cal_req.addr);
+      cal_rsp.rdata <= cal_defined(cal_req.addr) ? {20'hCA100, cal_req.addr} : '0;
     end
   end
 
@@ -809,7 +817,8 @@ module tb;
     end
     rd_check(RegStreamBase + 12'h30 + OffStreamCtrl, 32'h0000_0003);
     rd_check(12'h404, {20'h5AFE0, 12'h404});
-    rd_check(12'h9FC, {20'hCA100, 12'h9FC});
+    rd_check(CalLastSet1, {20'hCA100, CalLastSet1});
+    rd_check(12'h9FC, 0, '1, 1'b1);
     stream_sts[5] = '{ref_cnt: 16'hBEEF, skip: 8'h07, ref_valid: 1'b1};
     rd_check(RegStreamBase + 12'h50 + OffStreamStatus, 32'h0107_BEEF);
 
@@ -900,7 +909,7 @@ module tb;
     rd_check(ring_reg(0, OffRingStatus), 32'h5);
     if (cfg_rejects != 5) fail($sformatf("%0d configuration rejects, expected 5", cfg_rejects));
     wr(12'h800, 32'h4000, 1'b0);
-    wr(12'h9FC, 32'h4000, 1'b0);
+    wr(CalLastSet1, 32'h4000, 1'b0);
     if (done_events[0] != 10 || done_events[1] != 6) fail("done events miscounted");
     check_prog("rings", 32'h41, 4);
     $display("rings done");
@@ -1193,6 +1202,114 @@ module tb;
 
     repeat (20) @(posedge clk);
     check_pulses("end", 1, 1);
+
+    // an undefined calibration address is an address error, also in a set that a job holds
+    begin
+      int unsigned pulses;
+      hold_cal = 1'b1;
+      cal_held_seen = 1'b0;
+      place(0, 6, good_desc(0, 6), E2eOk);
+      wr(ring_reg(0, OffDescProd), 32'd7);
+      wait (cal_held_seen);
+      pulses = prog_pulses;
+      wr(RegCalBase + 12'(4 * Cfg.MaxVirt), 32'h4000, 1'b1);
+      wr(RegCalBase + 12'h2, 32'h4000, 1'b1);
+      repeat (4) @(posedge clk);
+      if (prog_pulses != pulses)
+        fail("a write to an undefined calibration address raised a programming error");
+      rd_check(RegProgError, 32'h0);
+      wr(RegCalBase, 32'h4000, 1'b1);
+      repeat (4) @(posedge clk);
+      if (prog_pulses != pulses + 1) fail("calibration of a set in use not reported");
+      rd_check(RegProgError, 32'h40);
+      wr(RegProgError, 32'h40);
+      hold_cal = 1'b0;
+      wait_cpl(0, 16'd7);
+    end
+    $display("undefined calibration address done");
+
+    // RING_SIZE is refused while descriptors read under the old size are held
+    begin
+      int unsigned pulses;
+      wr(RegCtrl, 32'h0);
+      wr(ring_reg(2, OffDescCons), 32'd20);
+      wr(ring_reg(2, OffCplHostCons), 32'd20);
+      for (int i = 20; i < 22; i++) begin
+        logic [39:0] addr = DescBase0 + 40'h100_0000 * 2 + 64 * (i % (1 << ring_size_log2[2]));
+        d = good_desc(2, i);
+        d.tag = 32'hBAD0_0000 + i;
+        desc_mem[addr] = d;
+        kind_mem[addr] = E2eOk;
+      end
+      wr(ring_reg(2, OffDescProd), 32'd22);
+      wr(ring_reg(2, OffRingCtrl), 32'h01);
+      wait_prefetched(2, 2);
+      wr(ring_reg(2, OffRingCtrl), 32'h00);
+      pulses = prog_pulses;
+      wr(ring_reg(2, OffRingSize), 32'd5, 1'b1);
+      rd_check(ring_reg(2, OffRingSize), 32'd4);
+      repeat (4) @(posedge clk);
+      if (prog_pulses != pulses + 1) fail("RING_SIZE refusal not reported");
+      rd_check(RegProgError, 32'h4);
+      wr(RegProgError, 32'h4);
+
+      // DESC_CONS drops them, and they are read again from the slots of the new size
+      wr(ring_reg(2, OffDescCons), 32'd20);
+      rd_check(ring_reg(2, OffRingStatus), 32'h4, 32'hF7);
+      wr(ring_reg(2, OffRingSize), 32'd5);
+      ring_size_log2[2] = 5;
+      for (int i = 20; i < 22; i++) place(2, i, good_desc(2, i), E2eOk);
+      wr(ring_reg(2, OffRingCtrl), 32'h01);
+      wr(RegCtrl, 32'h1);
+      wait_cpl(2, 16'd22);
+      if (prog_pulses != pulses + 1) fail("RING_SIZE of an idle ring with no prefetch refused");
+    end
+    $display("ring size with prefetched descriptors done");
+
+    // a stopped ring takes ENABLE only after DESC_CONS
+    begin
+      int unsigned pulses;
+      logic [15:0] counter;
+      counter = rec_counter_model[1];
+      fail_ring = 1;
+      fail_index = 5;
+      for (int i = 4; i < 7; i++) place(1, i, good_desc(1, i), E2eOk);
+      wr(ring_reg(1, OffDescProd), 32'd7);
+      do begin
+        repeat (50) @(posedge clk);
+        rd(ring_reg(1, OffRingStatus), value);
+      end while ((value & 32'h7) != 32'h6);
+      rd_check(ring_reg(1, OffCplProd), 32'd5);
+      for (int r = 0; r < NumRings; r++) begin
+        rec_expect[r].delete();
+        expect_job[r].delete();
+        expect_snap[r].delete();
+      end
+      fail_ring = NumRings;
+
+      pulses = prog_pulses;
+      wr(ring_reg(1, OffRingCtrl), 32'h31, 1'b1);
+      rd_check(ring_reg(1, OffRingStatus), 32'h6, 32'h7);
+      rd_check(ring_reg(1, OffRingCtrl), 32'h10);
+      repeat (4) @(posedge clk);
+      if (prog_pulses != pulses + 1) fail("ENABLE of a stopped ring not reported");
+      rd_check(RegProgError, 32'h2);
+      wr(RegProgError, 32'h2);
+      wr(ring_reg(1, OffRingCtrl), 32'h10);
+
+      // recovery from the failed record
+      wr(ring_reg(1, OffDescCons), 32'd5);
+      rd_check(ring_reg(1, OffRingStatus), 32'h4, 32'h7);
+      wr(ring_reg(1, OffRecCounter), 32'(counter + 16'd1));
+      rec_counter_model[1] = counter + 16'd1;
+      for (int i = 5; i < 7; i++) place(1, i, good_desc(1, i), E2eOk);
+      wr(ring_reg(1, OffRingCtrl), 32'h11);
+      rd_check(ring_reg(1, OffRingStatus), 32'h1, 32'h3);
+      wait_cpl(1, 16'd7);
+      rd_check(ring_reg(1, OffRecCounter), 32'(counter + 16'd3));
+    end
+    $display("stopped ring done");
+
     if (jobs_seen == 0) fail("no job checked");
     for (int r = 0; r < NumRings; r++) begin
       if (expect_job[r].size() != 0 || expect_snap[r].size() != 0) begin
