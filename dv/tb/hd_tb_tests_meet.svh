@@ -737,6 +737,7 @@ task automatic test_meet_stop();
   reg_write(ring_reg(2, OffRingCtrl), 32'h1);
   reg_check(ring_reg(2, OffRingStatus), 32'h1, 32'h3, "ring 2 enabled after the engine reset");
   reg_write(ring_reg(2, OffRingCtrl), 32'h0);
+  while (mem.reads_outstanding > 0) @(posedge clk);
   reg_write(RegRetry, 32'h3);
   clear_faults();
   recover_after_reset(0);
@@ -798,7 +799,7 @@ task automatic stop_trial(int unsigned delay, output stop_trial_t trial);
 endtask
 
 task automatic test_meet_stop_sweep();
-  longint signed last_taken = -1000, first_refused = 1000;
+  longint signed last_refused = -1000, first_taken = 1000;
   int unsigned taken = 0, refused = 0;
   release_watch = 1;
   bring_up(1, 4);
@@ -817,7 +818,7 @@ task automatic test_meet_stop_sweep();
     end
     if (trial.refused) begin
       refused++;
-      if (trial.offset < first_refused) first_refused = trial.offset;
+      if (trial.offset > last_refused) last_refused = trial.offset;
       if (trial.control[6:4] != 3'd0 || trial.program_errors[6:0] != 7'h2) begin
         fail($sformatf(
              "%s: refused, then RING_CTRL %02x and PROG_ERROR %02x",
@@ -828,7 +829,7 @@ task automatic test_meet_stop_sweep();
       end
     end else begin
       taken++;
-      if (trial.offset > last_taken) last_taken = trial.offset;
+      if (trial.offset < first_taken) first_taken = trial.offset;
       if (trial.control[6:4] != 3'd5 || trial.program_errors[6:0] != 7'h0) begin
         fail($sformatf(
              "%s: taken, then RING_CTRL %02x and PROG_ERROR %02x",
@@ -839,10 +840,11 @@ task automatic test_meet_stop_sweep();
       end
     end
   end
-  $display("RING_CTRL against a stop: taken up to %0d, refused from %0d", last_taken,
-           first_refused);
+  $display(
+      "RING_CTRL against a stop: refused with W released up to %0d cycles after it, taken from %0d",
+      last_refused, first_taken);
   if (taken == 0 || refused == 0) fail("RING_CTRL against a stop: the sweep does not bracket it");
-  else if (last_taken >= first_refused)
+  else if (last_refused >= first_taken)
     fail("RING_CTRL against a stop: the result steps more than once");
   mem.w_ready_percent = 70;
   mem.aw_ready_percent = 70;
@@ -902,13 +904,29 @@ task automatic test_meet_ringsize();
   repeat (50) @(posedge clk);
   reg_check(ring_reg(0, OffRingStatus), 32'h04, 32'hF5, "ring 0 after the discarded read");
   resize_ring(0, 4);
-  mem.latency_min = 100;
-  mem.latency_max = 400;
   reg_write(RegProgError, 32'h7F);
   clear_faults();
   reg_write(stream_reg(StreamDesc0, OffStreamCtrl), 32'h8000_0101);
   reg_write(ring_reg(0, OffRingCtrl), 32'h1);
   reg_write(RegCtrl, 32'h1);
+  wait_records(200_000);
+
+  // the recovery's writes with a descriptor read out, which lands after the RESYNC and before
+  // the read that the re-enabled ring makes of the same slot
+  reg_write(RegCtrl, 32'h0);
+  submit_scene(0);
+  while (mem.reads_outstanding == 0) @(posedge clk);
+  reg_write(ring_reg(0, OffRingCtrl), 32'h0);
+  reg_poll(ring_reg(0, OffRingStatus), 32'h5, 32'h4, 20_000, "ring 0 disabled with a read out");
+  reg_read(ring_reg(0, OffDescCons), data);
+  reg_write(ring_reg(0, OffDescCons), data);
+  reg_write(stream_reg(StreamDesc0, OffStreamCtrl), 32'h8000_0101);
+  reg_write(ring_reg(0, OffRingCtrl), 32'h1);
+  reg_write(RegCtrl, 32'h1);
+  wait_records(200_000);
+  reg_check(RegFaultStatus, 32'h0, 32'h1F, "E2E sources after the discarded read");
+  mem.latency_min = 100;
+  mem.latency_max = 400;
   for (int r = 0; r < 4; r++) submit_scene(r);
   wait_records(200_000);
   check_rings_done();
