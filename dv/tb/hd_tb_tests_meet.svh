@@ -1459,6 +1459,58 @@ task automatic test_meet_resync();
   check_rings_done();
 endtask
 
+// two descriptors of one ring read back to back, the second header in the cycle after the
+// first object's last beat
+longint unsigned desc_beat_edges[$];
+
+always @(posedge clk) begin
+  if (rst_n && axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r_id == 0) begin
+    desc_beat_edges.push_back(edge_now());
+  end
+end
+
+task automatic pair_trial(corrupt_e first_kind, corrupt_e second_kind, logic [7:0] first_fault,
+                          logic [7:0] second_fault);
+  string what = $sformatf(
+      "descriptors %s and %s back to back", first_kind.name(), second_kind.name()
+  );
+  int beats = 64 / BusBytes;
+  hd_scene scene = take_scene();
+  submit(0, scene_desc(scene), scene, first_fault, first_kind, CorruptNone, -1, -1, 0);
+  scene = take_scene();
+  submit(0, scene_desc(scene), scene, second_fault, second_kind, CorruptNone, -1, -1, 0);
+  desc_beat_edges.delete();
+  reg_write(ring_reg(0, OffDescProd), 32'(desc_prod[0]));
+  wait_records(100_000);
+  if (desc_beat_edges.size() != 2 * beats) begin
+    fail($sformatf("%s: %0d descriptor beats", what, desc_beat_edges.size()));
+  end else if (desc_beat_edges[beats] != desc_beat_edges[beats-1] + 1) begin
+    fail($sformatf(
+         "%s: second header %0d cycles after the first object's last beat",
+         what,
+         desc_beat_edges[beats] - desc_beat_edges[beats-1]
+         ));
+  end
+  clear_faults();
+endtask
+
+task automatic test_meet_stream_pair();
+  release_watch = 1;
+  bring_up(1, 1);
+  consumer_run = 1;
+  mem.latency_min = MeetLatency;
+  mem.latency_max = MeetLatency;
+  mem.ar_ready_percent = 100;
+  pair_trial(CorruptNone, CorruptNone, FaultNone, FaultNone);
+  pair_trial(CorruptNone, CorruptReplay, FaultNone, FaultDescCounter);
+  pair_trial(CorruptCrc, CorruptNone, FaultDescCrc, FaultNone);
+  pair_trial(CorruptNone, CorruptNone, FaultNone, FaultNone);
+  mem.ar_ready_percent = 90;
+  mem.latency_min = 100;
+  mem.latency_max = 400;
+  check_rings_done();
+endtask
+
 string meet_test_names[$] = '{
     "meet_timer",
     "meet_rw1c",
@@ -1478,7 +1530,8 @@ string meet_test_names[$] = '{
     "meet_admit",
     "meet_rank_copy",
     "meet_desc_prod",
-    "meet_resync"
+    "meet_resync",
+    "meet_stream_pair"
 };
 
 `HD_TB_TEST(meet_timer)
@@ -1500,3 +1553,4 @@ string meet_test_names[$] = '{
 `HD_TB_TEST(meet_rank_copy)
 `HD_TB_TEST(meet_desc_prod)
 `HD_TB_TEST(meet_resync)
+`HD_TB_TEST(meet_stream_pair)
