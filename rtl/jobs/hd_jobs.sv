@@ -234,7 +234,6 @@ module hd_jobs
       .start_i         (cb_start),
       .bank_i          (cb_bank),
       .addr_i          (cb_addr),
-      .drain_i         (drain),
       .busy_o          (cb_busy),
       .bank_o          (cb_last_bank),
       .load_req_valid_o(load_req_valid_o),

@@ -11,7 +11,6 @@ module hd_jobs_cbload
     input  logic                start_i,
     input  logic [         1:0] bank_i,
     input  logic [AxiAddrW-1:0] addr_i,
-    input  logic                drain_i,
     output logic                busy_o,
     output logic [         1:0] bank_o,
 
@@ -60,8 +59,10 @@ module hd_jobs_cbload
             addr_q  <= addr_i;
           end
         end
-        // one queued cycle lets admission see the bank as busy before hd_cb counts its users
-        CbQueued:  if (!drain_i) state_q <= CbRequest;
+        // one queued cycle lets admission see the bank as busy before hd_cb counts its users.
+        // the request goes on during an engine-reset drain, so that hd_cb marks the bank
+        // INVALID and the clear drops the load before its read is issued
+        CbQueued:  state_q <= CbRequest;
         CbRequest: if (load_req_ready_i) state_q <= CbFetch;
         CbFetch:   if (cmd_grant_i) state_q <= CbWait;
         CbWait: begin
