@@ -9,6 +9,7 @@ module hd_cb
     input logic clk_i,
     input logic rst_ni,
     input logic clear_i,
+    input logic drain_i,
 
     // load sequencing
     input logic load_req_valid_i,
@@ -88,9 +89,10 @@ module hd_cb
   assign ecc_kill = word_uncorr && (state_q[word_bank] == BankValid);
 
   // the load is granted one cycle after it was queued at the earliest, so an
-  // admission that still saw the bank VALID is already in the count
+  // admission that still saw the bank VALID is already in the count. A load queued
+  // during an engine-reset drain stays queued, and so INVALID, until the clear drops it
   assign load_req_ready_o = load_req_valid_i && req_in_range && queued_q[req_bank] &&
-                            (use_q[req_bank] == '0) &&
+                            !drain_i && (use_q[req_bank] == '0) &&
                             !(use_inc_i && (use_inc_bank_i == load_req_bank_i));
   assign req_fire = load_req_ready_o;
 

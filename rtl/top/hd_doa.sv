@@ -399,6 +399,7 @@ module hd_doa
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
       .clear_i         (clear),
+      .drain_i         (drain),
       .load_req_valid_i(load_req_valid),
       .load_req_bank_i (load_req_bank),
       .load_req_ready_o(load_req_ready),

@@ -48,6 +48,7 @@ module tb_cb;
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .clear_i         (clear),
+      .drain_i         (1'b0),
       .load_req_valid_i(load_req_valid),
       .load_req_bank_i (load_req_bank),
       .load_req_ready_o(load_req_ready),
