@@ -19,6 +19,24 @@ Failing tests
      - Misses the accuracy target (below). The test stays in and fails.
    * - ``accuracy-large``
      - Misses the accuracy target (below). The test stays in and fails.
+   * - ``meet_ringsize-small``
+     - A descriptor read that a DESC_CONS write drops while it is still
+       outstanding goes through the stream checks when it lands and sets the
+       reference after a RESYNC, so the read of the same slot that follows
+       fails its counter check (code 0x12), where the specification discards
+       the dropped read. A likely fix is to land a dropped read without its
+       stream check, or to refuse DESC_CONS while a descriptor read of the
+       ring is outstanding.
+   * - ``meet_ringsize-large``
+     - As ``meet_ringsize-small``.
+   * - ``review_crc_clear-small``
+     - The engine reset clears the checker of hd_e2e as soon as the bus is
+       idle, so the E2E fault of an object whose last beat reached the
+       checker a few cycles before is never raised and the fault pair stays
+       idle. The object itself is dropped. A likely fix is an idle output of
+       hd_e2e that the engine reset waits for beside the bus.
+   * - ``review_crc_clear-large``
+     - As ``review_crc_clear-small``.
 
 Missed targets
 --------------
@@ -67,22 +85,27 @@ Weaknesses
    * - Where
      - Weakness
    * - Team simulator
-     - ``make test-4state`` starts the design in two states from a random
-       state, so an unknown value inside the design does not show there. The
-       top-level tests starting from X are run by hand only, and so are the
-       unit testbenches in the team simulator. The last such run covered every
-       top-level test of both builds before the ``ctrl_*``, ``format`` and ``corner``
-       tests were added, and no unknown value reached a control output or an
-       accepted AXI or APB beat. The unit testbenches of hd_cond, hd_cov,
-       hd_cb, hd_qr, hd_match, hd_axi, hd_jobs, hd_e2e and hd_safety were run
-       from X by hand as well.
+     - ``make test-x`` and ``make test-random-start`` run the top-level
+       tests in the team simulator outside CI, four-state from X and two-state
+       from a random start state. The unit testbenches run there by hand only.
+       Every top-level test of both builds passed from X except the listed
+       ``accuracy`` runs, with the measurement tests at 2,000 jobs, on the
+       RTL before the tests and fixes of the ``meet_*``, ``review_*`` and
+       ``random_full`` groups, and no unknown value reached a control output,
+       an accepted AXI or APB beat or a completed read. ``make
+       test-random-start`` was not run on that RTL. The team simulator did
+       not report a design assertion that Verilator reported (the watchdog
+       count bound, since rewritten), so a pass there does not show that
+       every assertion held.
    * - Gate-level test
-     - ``make gate`` runs one test (``frame``) on the small build's netlist.
-       It leaves out the design's assertions, the formal checkers bound into
-       the units and the codebook backdoor, so ``reload`` and ``selftest``
-       cannot run on the netlist. The large build's netlist is not simulated.
-       ``smoke``, ``reset``, ``e2e``, ``alive`` and ``safe`` were also run on
-       the small build's netlist by hand, and passed.
+     - ``make gate`` runs ``frame``, ``smoke``, ``reset``, ``e2e``,
+       ``alive``, ``safe`` and the eleven ``ctrl_*`` tests on the small
+       build's netlist, outside CI, and all 17 passed on the netlist of the
+       RTL before the ``meet_*`` and ``review_*`` fixes. It leaves out the
+       design's assertions, the formal checkers bound into the units and the
+       codebook backdoor, so ``reload``, ``selftest`` and ``corner`` cannot run
+       on the netlist, and the other top-level tests were not run there. The
+       large build's netlist is not simulated.
    * - Planted faults
      - Rows M22 and M39 are waived with their reasons in
        ``dv/mutants/waived.tsv``, the most the table allows. Both are
@@ -134,11 +157,18 @@ Weaknesses
        test ``throughput``, and ``make throughput SEED=2`` and ``SEED=3``). Any stall
        of the match engine shows directly in the rate.
    * - Random test
-     - ``random`` accepts either outcome where a counter fault hides behind
-       another fault of the same object, and where the resync source meets
-       a skip count already at its limit. It injects no ECC bit flips, runs
-       no self-test and never lets record-write retries run out, and it
-       checks angles only of jobs whose scene has a model expectation.
+     - ``random`` and ``random_full`` accept either outcome where a skip count
+       already at SKIP_LIMIT fails again, because the stream checks leave open
+       whether that raises the resync source again. ``random_full`` accepts
+       ECC_CORR up to one higher for each poisoned job that names the flipped
+       bank, because the specification does not say whether a poisoned job
+       reads the codebook. Both check angles only of jobs whose scene has a
+       model expectation. ``random_full`` runs the self-test on bank 0 only,
+       so a self-test that meets a reload of its bank is left to
+       ``selftest``. A hidden counter, data ID or length fault is caught
+       object by object only when the fault pair is idle at the header beat
+       and the object's other fault shows more than 32 cycles later, and
+       otherwise by the sticky status of its round.
    * - Bus watchdog
      - The AXI manager is watched as one stage, so a read or write that the
        interconnect never answers trips the watchdog only once every other
@@ -152,16 +182,24 @@ Weaknesses
        host's recovery scan writes again, bit for bit, so nothing is lost or
        duplicated, but the slot is written once more than the specification's
        description of a stopped ring suggests.
-   * - Outcomes not specified
-     - The interface specification gives no outcome for these meetings:
-       re-enabling a stopped ring without the recovery writes (the completion
-       window can then hold the records of every ring), a RING_SIZE write
-       while descriptors are prefetched (they are kept under the old size
-       until a DESC_CONS write), a write of calibration, RANK_FRAC,
-       RANK_FLOOR, POISON_RINGS or CPL_HOST_CONS in the cycle of an
-       admission, a PRIORITY change during arbitration, RETRY, SKIP_LIMIT or
-       WATCHDOG lowered below a running count, and RING_SIZE,
-       REC_COUNTER and self-test setup writes during an engine-reset drain.
-       A write to an undefined calibration address of a set in use raises a
-       programming error as well as the bus error that the specification
-       names. Tests do not check these cases.
+   * - RING_SIZE refusal
+     - A RING_SIZE write is refused while a granted descriptor read of the
+       ring is outstanding, which RING_STATUS shows only once the descriptor
+       lands, so the host learns of it from the refusal.
+   * - Engine reset and ECC
+     - Codebook reads still in the decoder stages of hd_cb at the engine
+       clear are dropped, so ECC_CORR, ECC_UNCORR and ECC_LAST can miss up to
+       three reads, and an uncorrectable word among them leaves its bank
+       VALID until the next read finds it. Found by reading, not by a test.
+   * - DESC_BASE write
+     - A descriptor prefetch granted in the cycle in which a DESC_BASE write
+       completes still reads from the old base. Found by reading, not by a
+       test.
+   * - Safe state entry
+     - ARVALID can first rise in the first cycle of the safe state, because
+       the read was issued on a decision of the cycle of the event. Found by
+       reading, not by a test.
+   * - Own alive counter
+     - After a stage-watchdog hang the own alive counter stays held when the
+       stage moves again, until an engine reset or ``rst_ni``. The
+       specification does not say which is meant.
