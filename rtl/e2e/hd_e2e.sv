@@ -18,7 +18,7 @@ module hd_e2e
     // stream settings and status
     input hd_stream_cfg_t [NumStreams-1:0] stream_cfg_i,
     input logic [NumStreams-1:0] stream_resync_i,
-    input logic [7:0] skip_limit_i,
+    input logic [SkipW-1:0] skip_limit_i,
     output hd_stream_sts_t [NumStreams-1:0] stream_sts_o,
 
     // landing writes and verdicts

@@ -13,7 +13,7 @@ module hd_e2e_check
 
     input hd_stream_cfg_t [NumStreams-1:0] stream_cfg_i,
     input logic [NumStreams-1:0] stream_resync_i,
-    input logic [7:0] skip_limit_i,
+    input logic [SkipW-1:0] skip_limit_i,
     output hd_stream_sts_t [NumStreams-1:0] stream_sts_o,
 
     output logic word_valid_o,
@@ -37,20 +37,20 @@ module hd_e2e_check
   localparam int unsigned WordFifoDepth = NumStreams + 2;
   localparam int unsigned VerdictFifoDepth = 16;
   localparam int unsigned CrcFieldByte = 12;
-  localparam int unsigned LenW = 16;
-  localparam int unsigned CntW = 16;
+  localparam int unsigned LenW = ObjLenW;
+  localparam int unsigned CntW = ObjCntW;
 
   typedef struct packed {
     logic [StreamW-1:0] stream;
     logic [1:0] land;
-    logic [7:0] skip_add;
+    logic [SkipW-1:0] skip_add;
     logic [LenW-1:0] exp_len;
     logic first;
     logic last;
     logic err;
     logic [ByteIdxW:0] last_bytes;
     logic [CntW-1:0] hdr_cnt;
-    logic [31:0] hdr_crc;
+    logic [CrcW-1:0] hdr_crc;
     logic id_ok;
     logic len_ok;
     logic [CntW-1:0] cnt_less_window;
@@ -91,8 +91,8 @@ module hd_e2e_check
     return result;
   endfunction
 
-  function automatic logic [7:0] saturate(logic [8:0] value, logic [7:0] limit);
-    return (value >= {1'b0, limit}) ? limit : value[7:0];
+  function automatic logic [SkipW-1:0] saturate(logic [SkipW:0] value, logic [SkipW-1:0] limit);
+    return (value >= {1'b0, limit}) ? limit : value[SkipW-1:0];
   endfunction
 
   logic s0_valid_q;
@@ -105,7 +105,7 @@ module hd_e2e_check
   logic s1_valid_q;
   ctl_t s1_ctl_q;
   logic [DataW-1:0] s1_crc_data_q;
-  logic [31:0] s1_data_id_q;
+  logic [DataIdW-1:0] s1_data_id_q;
   logic [LenW-1:0] s1_length_q;
   word_pair_t s1_words_q;
   logic [HalfW-1:0] hold_q[NumStreams];
@@ -120,7 +120,7 @@ module hd_e2e_check
   logic [31:0] s3_state_q;
   logic [31:0] s3_term_q;
 
-  logic [31:0] hdr_crc_q[NumStreams];
+  logic [CrcW-1:0] hdr_crc_q[NumStreams];
   logic s4_valid_q;
   // verilator lint_off UNUSEDSIGNAL
   // the last stage needs only part of the control word
@@ -243,12 +243,12 @@ module hd_e2e_check
       s1_ctl_q.err <= s0_beat_q.err;
       s1_ctl_q.last_bytes <= last_bytes;
       s1_ctl_q.hdr_cnt <= s0_data_q[32+:CntW];
-      s1_ctl_q.hdr_crc <= s0_data_q[96+:32];
+      s1_ctl_q.hdr_crc <= s0_data_q[96+:CrcW];
       s1_ctl_q.id_ok <= 1'b0;
       s1_ctl_q.len_ok <= 1'b0;
       s1_ctl_q.cnt_less_window <= '0;
       s1_ctl_q.mark <= '0;
-      s1_data_id_q <= s0_data_q[0+:32];
+      s1_data_id_q <= s0_data_q[0+:DataIdW];
       s1_length_q <= s0_data_q[48+:LenW];
       s1_crc_data_q <= crc_data;
       s1_words_q <= words;
@@ -268,8 +268,8 @@ module hd_e2e_check
   logic word_push_ready;
   logic [MarkW-1:0] push_count_q;
   logic [MarkW-1:0] push_count_next;
-  logic [31:0] s1_data_id;
-  logic [7:0] s1_window;
+  logic [DataIdW-1:0] s1_data_id;
+  logic [WindowW-1:0] s1_window;
 
   hd_crc32 #(
       .Bytes(BusBytes)
@@ -428,14 +428,14 @@ module hd_e2e_check
   end
 
   // stage 5: stream table, the only place that reads or writes it
-  logic [7:0] window;
+  logic [WindowW-1:0] window;
   logic cnt_en;
   hd_stream_sts_t entry;
   hd_stream_sts_t entry_next;
   obj_t obj_stored;
   obj_t obj;
   obj_t obj_next;
-  logic [7:0] skip_cur;
+  logic [SkipW-1:0] skip_cur;
   logic [CntW-1:0] diff;
   logic [CntW-1:0] diff_past_window;
   logic in_window;
@@ -500,7 +500,7 @@ module hd_e2e_check
       entry_next.ref_valid = entry.ref_valid || commit;
       entry_next.skip = '0;
     end else if (s4_ctl_q.last) begin
-      entry_next.skip = saturate({1'b0, skip_cur} + 9'd1, skip_limit_i);
+      entry_next.skip = saturate({1'b0, skip_cur} + (SkipW + 1)'(1), skip_limit_i);
     end
 
     obj_next = obj;

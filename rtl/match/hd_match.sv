@@ -26,7 +26,7 @@ module hd_match
 
     // codebook read port
     output logic cb_rd_en_o,
-    output logic [1:0] cb_rd_bank_o,
+    output logic [BankW-1:0] cb_rd_bank_o,
     output logic [BankAddrW-1:0] cb_rd_addr_o,
     input logic [Cfg.AxiDataW-1:0] cb_rd_data_i,
     input logic cb_rd_uncorr_i,
@@ -42,7 +42,7 @@ module hd_match
     // credit and bank release
     output logic credit_return_o,
     output logic use_dec_o,
-    output logic [1:0] use_dec_bank_o,
+    output logic [BankW-1:0] use_dec_bank_o,
 
     output hd_stage_mon_t stage_mon_o
 );
@@ -53,7 +53,7 @@ module hd_match
   localparam int unsigned RowCountW = RowIdxW + 1;
   localparam int unsigned WordIdxW = (WordsPerCw > 1) ? $clog2(WordsPerCw) : 1;
   localparam int unsigned CwIdxW = $clog2(Cfg.BankCodewords);
-  localparam int unsigned ChW = 5;
+  localparam int unsigned ChW = NumChW;
 
   // arithmetic widths
   localparam int unsigned ProdW = QhW + SampleW;
@@ -637,7 +637,7 @@ module hd_match
   // credit and bank release pulses
   logic credit_q;
   logic use_dec_q;
-  logic [1:0] use_dec_bank_q;
+  logic [BankW-1:0] use_dec_bank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -726,7 +726,7 @@ module hd_match
     (release_half & ~spent_q) == '0);
 
   // banks of the filled halves in fill order, kept apart from half_job_q for the read check
-  logic [3:0][1:0] fill_bank_q;
+  logic [3:0][BankW-1:0] fill_bank_q;
   logic [1:0] fill_bank_wr_q;
   logic [1:0] fill_bank_rd_q;
 

@@ -20,7 +20,7 @@ module hd_peak
     input logic result_ready_i,
     output hd_job_t result_job_o,
     output hd_peak_t [Cfg.NumAngles-1:0] result_peaks_o,
-    output logic [2:0] result_count_o,
+    output logic [AngleCountW-1:0] result_count_o,
 
     output hd_stage_mon_t stage_mon_o
 );
@@ -65,7 +65,7 @@ module hd_peak
   typedef struct packed {
     hd_job_t job;
     hd_peak_t [NumPeaks-1:0] peaks;
-    logic [2:0] count;
+    logic [AngleCountW-1:0] count;
   } result_t;
 
   typedef enum logic [2:0] {
@@ -166,7 +166,7 @@ module hd_peak
   logic [IdxW-1:0] scan_last_q;
   logic [ScoreW-1:0] scan_max_q;
   logic [FracW-1:0] scan_frac_q;
-  logic [2:0] scan_limit_q;
+  logic [AngleCountW-1:0] scan_limit_q;
   logic [ScoreW-1:0] thresh_q;
   logic [IdxW-1:0] rd_idx_q;
 
@@ -194,7 +194,7 @@ module hd_peak
 
   half_info_t next_info;
   logic skip_job;
-  logic [2:0] angle_limit;
+  logic [AngleCountW-1:0] angle_limit;
   logic [ScoreW-1:0] thresh_value;
   logic pipe_busy;
 
@@ -207,7 +207,7 @@ module hd_peak
   assign next_info = info_q[scan_half_q];
   assign skip_job = (next_info.job.fault != FaultNone) || (next_info.job.rank == '0) ||
       (next_info.job.num_angles == '0);
-  assign angle_limit = (next_info.job.num_angles > 3'(NumPeaks)) ? 3'(NumPeaks) :
+  assign angle_limit = (next_info.job.num_angles > AngleCountW'(NumPeaks)) ? AngleCountW'(NumPeaks) :
       next_info.job.num_angles;
   assign thresh_value = ScoreW'(((ScoreW + FracW)'(scan_max_q) * scan_frac_q) >> FracW);
   assign pipe_busy = rd_valid_q || raw_valid_q || cand_valid_q;
@@ -470,7 +470,7 @@ module hd_peak
         list_q <= '0;
       end else if (cand_valid_q) begin
         for (int j = 0; j < NumPeaks; j++) begin
-          if ((3'(j) < scan_limit_q) && !keeps_place[j]) begin
+          if ((AngleCountW'(j) < scan_limit_q) && !keeps_place[j]) begin
             if (above_keeps[j]) begin
               list_valid_q[j] <= 1'b1;
               list_q[j] <= cand_q;
@@ -623,7 +623,7 @@ module hd_peak
 
   a_count_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    result_push |-> result_in.count <= 3'(NumPeaks));
+    result_push |-> result_in.count <= AngleCountW'(NumPeaks));
 
   function automatic logic list_sorted(logic [NumPeaks-1:0] valid, cand_t [NumPeaks-1:0] list);
     list_sorted = 1'b1;

@@ -76,6 +76,43 @@ package hd_pkg;
   localparam int unsigned CodeIdxW = 10;
   localparam int unsigned CbReadLatency = 3;
 
+  // field widths
+  localparam int unsigned DataIdW = 32;
+  localparam int unsigned ObjCntW = 16;
+  localparam int unsigned ObjLenW = 16;
+  localparam int unsigned ObjFlagsW = 32;
+  localparam int unsigned CrcW = 32;
+  localparam int unsigned RingW = 2;
+  localparam int unsigned RingPtrW = 16;
+  localparam int unsigned BankW = 2;
+  localparam int unsigned LandW = 2;
+  localparam int unsigned LandAddrW = 10;
+  localparam int unsigned ReadBeatsW = 10;
+  localparam int unsigned WrTagW = 4;
+  localparam int unsigned SkipW = 8;
+  localparam int unsigned WindowW = 8;
+  localparam int unsigned RetryLimitW = 4;
+  localparam int unsigned WatchdogW = 24;
+  localparam int unsigned EccAddrW = 9;
+  localparam int unsigned NumChW = 5;
+  localparam int unsigned NumBasisW = 4;
+  localparam int unsigned AngleCountW = 3;
+  localparam int unsigned NumSubW = 6;
+  localparam int unsigned NumSnapW = 7;
+  localparam int unsigned NumVirtW = 6;
+  localparam int unsigned CwCountW = 9;
+  localparam int unsigned RatioW = 16;
+  localparam int unsigned JobSlotW = 2;
+  localparam int unsigned ExponentW = 8;
+  localparam int unsigned RankCountW = 4;
+  localparam int unsigned FaultPairW = 2;
+
+  // alive inputs and the engine's own counter
+  localparam int unsigned NumAliveSrc = 4;
+  localparam int unsigned AliveCountW = 8;
+  localparam int unsigned AliveWindowW = 24;
+  localparam int unsigned AlivePeriodW = 24;
+
   // stream numbers, also the AXI read ID of each stream
   localparam logic [StreamW-1:0] StreamDesc0 = 4'd0;
   localparam logic [StreamW-1:0] StreamSnap0 = 4'd4;
@@ -100,11 +137,11 @@ package hd_pkg;
 
   // object header, byte 0 in the least significant bits
   typedef struct packed {
-    logic [31:0] crc;
-    logic [31:0] flags;
-    logic [15:0] length;
-    logic [15:0] counter;
-    logic [31:0] data_id;
+    logic [CrcW-1:0] crc;
+    logic [ObjFlagsW-1:0] flags;
+    logic [ObjLenW-1:0] length;
+    logic [ObjCntW-1:0] counter;
+    logic [DataIdW-1:0] data_id;
   } hd_obj_hdr_t;
 
   // descriptor payload
@@ -187,44 +224,44 @@ package hd_pkg;
 
   // job token
   typedef struct packed {
-    logic [1:0]        ring;
-    logic [15:0]       ring_idx;
-    logic              self_test;
-    logic [7:0]        fault;
-    logic [31:0]       tag;
-    logic [4:0]        num_ch;
-    logic [3:0]        num_basis;
-    logic [2:0]        num_angles;
-    logic [5:0]        num_sub;
-    logic [6:0]        num_snap;
-    logic [5:0]        num_virt;
-    logic [1:0]        bank;
-    logic              bank_held;
-    logic              cal_set;
-    logic              cal_held;
-    logic              fb_en;
-    logic [8:0]        cw_count;
-    logic [15:0]       thr_frac;
-    logic [15:0]       rank_frac;
-    logic [QrW-1:0]    rank_floor;
-    logic [1:0]        slot;
-    logic signed [7:0] exponent;
-    logic [3:0]        rank;
-    logic              low_rank;
+    logic [RingW-1:0]            ring;
+    logic [RingPtrW-1:0]         ring_idx;
+    logic                        self_test;
+    logic [7:0]                  fault;
+    logic [31:0]                 tag;
+    logic [NumChW-1:0]           num_ch;
+    logic [NumBasisW-1:0]        num_basis;
+    logic [AngleCountW-1:0]      num_angles;
+    logic [NumSubW-1:0]          num_sub;
+    logic [NumSnapW-1:0]         num_snap;
+    logic [NumVirtW-1:0]         num_virt;
+    logic [BankW-1:0]            bank;
+    logic                        bank_held;
+    logic                        cal_set;
+    logic                        cal_held;
+    logic                        fb_en;
+    logic [CwCountW-1:0]         cw_count;
+    logic [RatioW-1:0]           thr_frac;
+    logic [RatioW-1:0]           rank_frac;
+    logic [QrW-1:0]              rank_floor;
+    logic [JobSlotW-1:0]         slot;
+    logic signed [ExponentW-1:0] exponent;
+    logic [RankCountW-1:0]       rank;
+    logic                        low_rank;
   } hd_job_t;
 
   // read command from hd_jobs to hd_axi, carried with every beat
   typedef struct packed {
     logic [StreamW-1:0] stream;
-    logic [1:0] land;
-    logic [15:0] exp_len;
-    logic [7:0] skip_add;
+    logic [LandW-1:0]   land;
+    logic [ObjLenW-1:0] exp_len;
+    logic [SkipW-1:0]   skip_add;
   } hd_rd_tag_t;
 
   typedef struct packed {
     hd_rd_tag_t tag;
     logic [AxiAddrW-1:0] addr;
-    logic [9:0] beats;
+    logic [ReadBeatsW-1:0] beats;
   } hd_rd_cmd_t;
 
   // R beat sideband from hd_axi to hd_e2e
@@ -238,40 +275,40 @@ package hd_pkg;
   // landing write from hd_e2e (realigned payload words)
   typedef struct packed {
     logic [StreamW-1:0] stream;
-    logic [1:0] land;
-    logic [9:0] addr;
+    logic [LandW-1:0] land;
+    logic [LandAddrW-1:0] addr;
   } hd_land_t;
 
   // object verdict from hd_e2e
   typedef struct packed {
     logic [StreamW-1:0] stream;
-    logic [1:0] land;
+    logic [LandW-1:0] land;
     hd_e2e_kind_e kind;
   } hd_verdict_t;
 
   // per-stream configuration and status
   typedef struct packed {
-    logic [31:0] data_id;
-    logic [7:0]  window;
-    logic        cnt_en;
+    logic [DataIdW-1:0] data_id;
+    logic [WindowW-1:0] window;
+    logic               cnt_en;
   } hd_stream_cfg_t;
 
   typedef struct packed {
-    logic [15:0] ref_cnt;
-    logic [7:0]  skip;
-    logic        ref_valid;
+    logic [ObjCntW-1:0] ref_cnt;
+    logic [SkipW-1:0]   skip;
+    logic               ref_valid;
   } hd_stream_sts_t;
 
   // record write request from hd_e2e to hd_axi
   typedef struct packed {
-    logic [1:0] ring;
-    logic [3:0] tag;
+    logic [RingW-1:0] ring;
+    logic [WrTagW-1:0] tag;
     logic [AxiAddrW-1:0] addr;
   } hd_wr_cmd_t;
 
   typedef struct packed {
-    logic [1:0] ring;
-    logic [3:0] tag;
+    logic [RingW-1:0] ring;
+    logic [WrTagW-1:0] tag;
     logic ok;
   } hd_wr_done_t;
 
@@ -343,8 +380,8 @@ package hd_pkg;
     logic load_fail;
     logic ecc_corr;
     logic ecc_uncorr;
-    logic [1:0] ecc_bank;
-    logic [8:0] ecc_addr;
+    logic [BankW-1:0] ecc_bank;
+    logic [EccAddrW-1:0] ecc_addr;
   } hd_cb_fault_t;
 
   typedef struct packed {
@@ -356,10 +393,10 @@ package hd_pkg;
 
   // per-source alive monitor settings
   typedef struct packed {
-    logic        enable;
-    logic [7:0]  increment;
-    logic [23:0] win_min;
-    logic [23:0] win_max;
+    logic                    enable;
+    logic [AliveCountW-1:0]  increment;
+    logic [AliveWindowW-1:0] win_min;
+    logic [AliveWindowW-1:0] win_max;
   } hd_alive_cfg_t;
 
   // stage activity for the watchdogs
@@ -378,8 +415,8 @@ package hd_pkg;
   localparam int unsigned StageAxi = 6;
 
   // dual-rail fault pair codes
-  localparam logic [1:0] FaultPairIdle = 2'b01;
-  localparam logic [1:0] FaultPairFault = 2'b10;
+  localparam logic [FaultPairW-1:0] FaultPairIdle = 2'b01;
+  localparam logic [FaultPairW-1:0] FaultPairFault = 2'b10;
 
   // reaction classes
   typedef enum logic [1:0] {
