@@ -34,4 +34,24 @@ module hd_crc32 #(
     assign crc_o[j] = ^(Matrix[j] &{data_i, crc_i});
   end
 
+`ifndef SYNTHESIS
+  // The block has no clock, so the matrix is checked once at start. Data equal to the register
+  // must clear the bits it covers, and four bytes of ones fed last into a zero register must
+  // leave the CRC-32 residue.
+  localparam logic [31:0] Residue = 32'hDEBB20E3;
+
+  initial begin
+    for (int unsigned j = 0; j < 32; j++) begin
+      for (int unsigned k = 0; k < 32 && k < Bytes * 8; k++) begin
+        assert (Matrix[j][k] == Matrix[j][32+k])
+        else $fatal(1, "crc matrix pairs data and register bits wrongly");
+      end
+      if (Bytes >= 4) begin
+        assert (^Matrix[j][InW-1-:32] == Residue[j])
+        else $fatal(1, "crc matrix misses the crc-32 residue");
+      end
+    end
+  end
+`endif
+
 endmodule

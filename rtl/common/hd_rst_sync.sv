@@ -16,4 +16,12 @@ module hd_rst_sync (
 
   assign rst_no = sync_q[1];
 
+`ifndef SYNTHESIS
+  a_held_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !rst_no);
+
+  a_release_after_two :
+  assert property (@(posedge clk_i) $rose(rst_no) |-> $past(rst_ni) && $past(rst_ni, 2));
+`endif
+
 endmodule
