@@ -25,6 +25,11 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.15
 
+# pin access of the small build's score RAMs
+ifeq ($(DESIGN_NAME),hd_doa_small)
+export POST_MACRO_PLACE_TCL = $(PNR_HOME)/score_ram_access.tcl
+endif
+
 # the stock flow repairs hold before detailed routing only, so it aims above zero
 export HOLD_SLACK_MARGIN = 15
 
