@@ -52,7 +52,8 @@ module hd_e2e
     output hd_wr_cmd_t wr_cmd_o,
     output logic [RecordBytes*8-1:0] wr_data_o,
 
-    output hd_e2e_fault_t fault_o
+    output hd_e2e_fault_t fault_o,
+    output logic idle_o
 );
 
   logic word_valid;
@@ -85,7 +86,8 @@ module hd_e2e
       .word_data_o    (word_data),
       .verdict_valid_o(check_verdict_valid),
       .verdict_o      (check_verdict),
-      .fault_o        (fault_o)
+      .fault_o        (fault_o),
+      .idle_o         (idle_o)
   );
 
   // snapshot and self-test payloads go to the staging slots

@@ -23,7 +23,9 @@ module hd_e2e_check
     output logic verdict_valid_o,
     output hd_verdict_t verdict_o,
 
-    output hd_e2e_fault_t fault_o
+    output hd_e2e_fault_t fault_o,
+
+    output logic idle_o
 );
 
   localparam int unsigned DataW = Cfg.AxiDataW;
@@ -651,6 +653,11 @@ module hd_e2e_check
       if (verdict_pop) verdict_o <= verdict_head.verdict;
     end
   end
+
+  // no beat, word, verdict or fault report left in the checker
+  assign idle_o = !(s0_valid_q || s1_valid_q || s2_valid_q || s3_valid_q || s4_valid_q ||
+                    word_head_valid || word_valid_o || verdict_head_valid || verdict_valid_o) &&
+                  !(fault_o.crc || fault_o.counter || fault_o.id || fault_o.length || fault_o.resync);
 
 `ifndef SYNTHESIS
   // the CRC finish advances whole words only, so lengths must be word multiples

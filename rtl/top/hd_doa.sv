@@ -66,6 +66,7 @@ module hd_doa
   // read path
   logic drain;
   logic axi_idle;
+  logic e2e_idle;
   logic rd_cmd_valid;
   logic rd_cmd_ready;
   hd_rd_cmd_t rd_cmd;
@@ -196,6 +197,7 @@ module hd_doa
       .clear_o          (clear),
       .drain_o          (drain),
       .axi_idle_i       (axi_idle),
+      .e2e_idle_i       (e2e_idle),
       .stream_cfg_o     (stream_cfg),
       .stream_resync_o  (stream_resync),
       .skip_limit_o     (skip_limit),
@@ -316,7 +318,8 @@ module hd_doa
       .wr_ready_i        (wr_ready),
       .wr_cmd_o          (wr_cmd),
       .wr_data_o         (wr_data),
-      .fault_o           (e2e_fault)
+      .fault_o           (e2e_fault),
+      .idle_o            (e2e_idle)
   );
 
   hd_cond #(
