@@ -29,14 +29,6 @@ Failing tests
        ring is outstanding.
    * - ``meet_ringsize-large``
      - As ``meet_ringsize-small``.
-   * - ``review_crc_clear-small``
-     - The engine reset clears the checker of hd_e2e as soon as the bus is
-       idle, so the E2E fault of an object whose last beat reached the
-       checker a few cycles before is never raised and the fault pair stays
-       idle. The object itself is dropped. A likely fix is an idle output of
-       hd_e2e that the engine reset waits for beside the bus.
-   * - ``review_crc_clear-large``
-     - As ``review_crc_clear-small``.
 
 Missed targets
 --------------
