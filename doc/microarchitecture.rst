@@ -11,8 +11,10 @@ Common rules
 
 Every unit runs on ``clk_i`` with the synchronized active-low reset ``rst_ni``.
 ``clear_i`` is the engine clear, a one-cycle synchronous pulse from hd_jobs at
-the end of an engine reset. It returns all pipeline, stream and ring-position
-state to its reset value. Configuration registers, calibration coefficients,
+the end of an engine reset. hd_jobs raises it once hd_axi has no transaction
+open and the checker of hd_e2e holds no beat, landing word, verdict or fault
+report, so that every fault of the drained beats is raised first. It returns
+all pipeline, stream and ring-position state to its reset value. Configuration registers, calibration coefficients,
 codebook contents and VALID bank states survive it.
 
 Streams between units use a valid/ready handshake. Valid never drops and the
