@@ -848,15 +848,15 @@ dropped and raise the stray AXI beat source.
 
 The engine reset is started by CTRL.ENG_RESET and needs no help from the
 fabric. It stops admission and new requests, completes every open W burst,
-takes the R and B beats of every outstanding transaction, raises the faults
-of the beats it has taken, and then clears the pipeline, the stream state (reference, skip count), ring positions (DESC_CONS,
-CPL_PROD, prefetched descriptors), ring ENABLE and STOPPED bits, record retries
-that have not been issued, codebook loads that have not committed, a BUSY
-self-test and the safe state. The bank of a dropped load is INVALID. Every
-other register keeps its value, and VALID banks stay VALID. The APB port stays
-usable throughout. STATUS.IN_SERVICE is low from the write until the engine is
-back in service, and an APB access in the first cycle after that completes
-normally.
+takes the R and B beats of every outstanding transaction, raises the faults of
+the beats it has taken, and then clears the pipeline, the stream state
+(reference, skip count), ring positions (DESC_CONS, CPL_PROD, prefetched
+descriptors), ring ENABLE and STOPPED bits, record retries that have not been
+issued, codebook loads that have not committed, a BUSY self-test and the safe
+state. The bank of a dropped load is INVALID. Every other register keeps its
+value, and VALID banks stay VALID. The APB port stays usable throughout.
+STATUS.IN_SERVICE is low from the write until the engine is back in service,
+and an APB access in the first cycle after that completes normally.
 
 Recovery
 ~~~~~~~~
