@@ -372,6 +372,232 @@ review_crc_clear    A descriptor whose CRC fails on its last beat, with an engin
                     gets code 0x11
 ==================  ==============================================================  ============  ============
 
+Control-plane tests
+-------------------
+
+These tests drive the registers, rings, credits, resets, safety unit, alive
+monitor and self-test timer, and live in ``dv/tb/hd_tb_tests_ctrl.svh``. Each
+of them also checks that ``pready`` and every AXI valid and ready stay low
+while ``rst_ni`` is asserted and in the two cycles of its synchronized
+release. The gate-level test runs them on the netlist as well (see Gate-level
+test).
+
+===================  ==============================================================  ============  ============
+Test                 Checks                                                          Small         Large
+===================  ==============================================================  ============  ============
+ctrl_regs            Writes with a partial ``pstrb`` to every register group. The    V not run,    V not run,
+                     global, stream and ring registers merge the strobe, and a       S not run     S not run
+                     write with no strobe bit set leaves them as they were. The
+                     safety, alive, calibration and self-test registers take the
+                     whole word whatever the strobe holds
+ctrl_safety          A disabled source of class 2 sets its ALIVE_STATUS bit and      V not run,    V not run,
+                     poisons the ring that POISON_RINGS names (0x51), but moves      S not run     S not run
+                     neither the fault pair, IRQ_STATUS.error, ``irq_error_o`` nor
+                     the safe state. Class 3 acts as class 2. A bit kept set
+                     through an engine reset does not enter the safe state again,
+                     and raising its class to 2 does. FAULT_FIRST for two sources
+                     in one cycle, after a later source, a partial and a full
+                     clear. Clears of FAULT_STATUS and IRQ_STATUS.error against an
+                     alive stall swept across the write. The own alive counter
+                     steps throughout
+ctrl_alive           On sources 0 and 3: an expiry WIN_MAX + 1 cycles after the      V not run,    V not run,
+                     last strobe, timed on the fault pair against a stall, also      S not run     S not run
+                     with WIN_MAX widened during the interval, strobes exactly at
+                     WIN_MIN with the count wrapping in steps of 3, an early repeat
+                     (stall and early), an early jump, and a first strobe after
+                     enable that arms without a check. A disabled source never
+                     expires, and a new increment applies to the running interval.
+                     The first own strobe 1,000 to 1,004 cycles after the release
+                     of ``rst_ni``, and an OWN_ALIVE period of 300 that applies at
+                     once
+ctrl_timer           With admission off, setting ST_CTRL.ENABLE starts the count,    V not run,    V not run,
+                     and the timer expires every ST_INTERVAL cycles (PENDING after   S not run     S not run
+                     the first expiry, ST_OVERRUN 1 after the second, each read 10
+                     cycles either side). An ST_INTERVAL write restarts the count,
+                     clearing ENABLE stops it, and TRIGGER without ENABLE meets the
+                     pending self-test as an overrun. TRIGGER and CANCEL read 0.
+                     CANCEL with TRIGGER in one write withdraws the pending
+                     self-test with no outcome counted, a write clears ST_OVERRUN,
+                     and a setup write is taken once nothing is pending
+ctrl_rings           With admission off, no descriptor is read at DESC_PROD 0, one   V not run,    V not run,
+                     at DESC_PROD 1 and two with five published, as                  S not run     S not run
+                     RING_STATUS[7:4] shows, and five jobs read five descriptors. A
+                     ring of two entries crosses the index wrap and a ring of four
+                     the counter wrap. Index 0 on a full completion ring of two
+                     entries is neither admitted nor written until the host
+                     consumes. REC_COUNTER and RING_STATUS at the end, and CPL_PROD
+                     never passes a record that is not written with OKAY
+ctrl_retry           One write error at RETRY 1 is mended by a second write, and     V not run,    V not run,
+                     the ring runs on. Two errors at RETRY 1, one at RETRY 0 and     S not run     S not run
+                     four at RETRY 3 stop the ring: RING_STATUS.STOPPED, the record
+                     retries and AXI write sources, CPL_PROD at the failed record,
+                     RETRY + 1 writes of it, no later record and no write to the
+                     slot of a job behind it. After the recovery the ring is
+                     enabled and not stopped. Then ``rst_ni`` with writes open and
+                     reads outstanding, and recovery
+ctrl_credit          Snapshot fetch times against the last snapshot beat of earlier  V not run,    V not run,
+                     jobs. At CREDIT 1 a fetch starts only after the last beat of    S not run     S not run
+                     the job before, and a fetch delay of 3,000 cycles keeps at
+                     least that distance. With CREDIT lowered from its reset value
+                     to 1 while jobs are in flight, no fetch that starts 200 cycles
+                     after the write overlaps an earlier job. The overlap at the
+                     reset credit is printed
+ctrl_engreset        An engine reset with ring 3 stopped by a write error, rings 1   V not run,    V not run,
+                     and 2 done, and a ring 0 job holding bank 1 under 3,000-cycle   S not run     S not run
+                     reads with a load of bank 1 queued behind it. CTRL.ENG_RESET
+                     and STATUS.RESET_BUSY while it runs. Afterwards the queued
+                     load is dropped without reading its object and bank 1 is
+                     INVALID, and every stream STATUS, DESC_CONS, CPL_PROD, ENABLE
+                     and STOPPED are cleared. PRIORITY, RING_SIZE, REC_COUNTER,
+                     PROG_ERROR, FAULT_STATUS, ECC_CORR and every other setting are
+                     kept
+ctrl_watchdog        At WATCHDOG 600, a job whose reads are answered after 30,000    V not run,    V not run,
+                     cycles raises the stage watchdog source and SAFE_STATUS[1].     S not run     S not run
+                     Once cleared, the source does not fire again in the same hang,
+                     and no own alive strobe comes in 2,000 cycles. The job
+                     finishes when the reads are answered
+ctrl_watchdog_write  As ``ctrl_watchdog``, with AWREADY held low so that the job's   V not run,    V not run,
+                     record write waits                                              S not run     S not run
+ctrl_st_admit        With CREDIT 1, a checked descriptor on every ring and a         V not run,    V not run,
+                     pending self-test, the first snapshot read after CTRL.ENABLE    S not run     S not run
+                     is set is the self-test's (AXI ID 9). With every ring poisoned
+                     by an alive stall (POISON_RINGS F) a triggered self-test still
+                     runs and is not skipped, while a ring job gets 0x51
+===================  ==============================================================  ============  ============
+
+Contention tests
+----------------
+
+These tests make two requests meet on one register, ring, bank or stream, and
+check the outcome given in the Contention section of the interface
+specification. They live in ``dv/tb/hd_tb_tests_meet.svh``. A sweep moves
+one request by one cycle per trial, and the outcome must change exactly once
+in the sweep, with trials on both sides of the change. At seed 1 in the team
+simulator, on an RTL before the current one, every test passed on both builds
+except ``meet_alive``, ``meet_engreset`` and ``meet_ringsize``. The RTL has
+since been fixed for the first two. ``meet_ringsize`` still fails on both
+builds and is listed in Known issues.
+
+==================  ==============================================================  ============  ============
+Test                Checks                                                          Small         Large
+==================  ==============================================================  ============  ============
+meet_timer          Writes placed on the expiry cycle of the self-test timer and    V not run,    V not run,
+                    one or two cycles either side: ENABLE cleared, ST_INTERVAL, an  S not run     S not run
+                    ST_OVERRUN clear, an ST_SHAPE write, CANCEL and TRIGGER.
+                    PENDING, ST_OVERRUN, ST_SHAPE and PROG_ERROR[5] as the table
+                    gives them, and the skip code of the admitted self-test (0x35
+                    for the old shape, 0x31 for the new) shows which shape it
+                    took. The count runs on through an engine reset, which keeps a
+                    pending self-test
+meet_rw1c           Clears swept against a new event on the same bit: IRQ_STATUS    V not run,    V not run,
+                    done bit 0 against the completion of a held record write, and   S not run     S not run
+                    FAULT_STATUS and ALIVE_STATUS against an alive stall. Every
+                    event sets the bit, ``irq_done_o`` falls only when the bit is
+                    cleared, and a clear of one register leaves the bit of the
+                    other set
+meet_alive          On every source at WIN_MAX 100, a strobe at WIN_MAX passes and  V not run,    V not run,
+                    a repeated count at WIN_MAX + 1 gives the expiry alone. The     S not run     S not run
+                    next strobe arms without a check, and a repeat after it is a
+                    stall. FAULT_STATUS holds the stall and expiry sources
+meet_reset_access   A write of RETRY, IRQ_ENABLE or ST_EXP_SIG, and a read of ID,   V not run,    V not run,
+                    started in each of the first five cycles after the release of   S not run     S not run
+                    ``rst_ni``. Each completes without ``pslverr``, the written
+                    value reads back, and ID reads its reset value
+meet_rr             Four rings of equal priority, each with a checked descriptor,   V not run,    V not run,
+                    released together by CTRL.ENABLE after ring 2 or ring 0 was     S not run     S not run
+                    admitted last. Records follow in round-robin order from the
+                    ring after it. A RING_CTRL write of PRIORITY 0 to ring 3
+                    before admission opens leaves the order, and one of PRIORITY 7
+                    to ring 1 puts ring 1 first, followed by rings 2, 3 and 0
+meet_engreset       In the drain of an engine reset, held by a 3,000-cycle read: a  V not run,    V not run,
+                    CB_CMD START of bank 1, which makes the bank INVALID and is     S not run     S not run
+                    dropped without a read, DESC_CONS, RING_SIZE and REC_COUNTER
+                    of a disabled idle ring, which are taken (CPL_PROD follows
+                    DESC_CONS), and DESC_CONS of a busy ring, which is refused
+                    (PROG_ERROR[0]). At the end the ring positions are cleared and
+                    RING_SIZE and REC_COUNTER kept. A load that is reading its
+                    object when the engine reset is written is dropped and leaves
+                    bank 1 INVALID. Bank 1 is then reloaded and used by one job
+                    per ring, with no stray AXI beat source
+meet_engreset_safe  A class-2 alive stall swept across the end of an engine reset   V not run,    V not run,
+                    of an idle engine, from 16 cycles before the first STATUS read  S not run     S not run
+                    that shows IN_SERVICE to 8 cycles after it. The stall bit is
+                    set in every trial, and the safe state remains after the
+                    engine reset only for the later stalls
+meet_stop           A RING_CTRL write that sets ENABLE on a ring stopped at RETRY   V not run,    V not run,
+                    0 is refused: ``pslverr``, ENABLE and PRIORITY unchanged,       S not run     S not run
+                    STOPPED kept, PROG_ERROR[1] and the programming error source.
+                    A write that clears ENABLE is taken with its PRIORITY. The
+                    DESC_CONS write of the recovery clears STOPPED so that the
+                    ring can be enabled, and the engine reset clears it as well
+meet_stop_sweep     A RING_CTRL write of ENABLE with PRIORITY 5 swept across the    V not run,    V not run,
+                    failed record write that stops ring 1 at RETRY 0. The ring      S not run     S not run
+                    ends stopped and disabled in every trial. A refused write
+                    leaves PRIORITY 0 and sets PROG_ERROR[1], and a taken write
+                    sets PRIORITY 5 and leaves PROG_ERROR clear
+meet_ringsize       RING_SIZE of a disabled idle ring is refused with two           V not run,    V not run,
+                    descriptors prefetched (PROG_ERROR[0]) and with a descriptor    S not run     S not run
+                    read outstanding, and is taken once a DESC_CONS write has
+                    dropped them and the dropped read has landed. The recovery's
+                    writes made with a descriptor read out, which lands after the
+                    RESYNC and before the ring reads the same slot again: no E2E
+                    source and a good record
+meet_cal            While a job holds calibration set 0, writes to the undefined    V not run,    V not run,
+                    address above the last coefficient of sets 0 and 1 complete     S not run     S not run
+                    with ``pslverr`` and leave PROG_ERROR and the programming
+                    error source clear. A write to a coefficient of set 0 is
+                    refused with PROG_ERROR[6]
+meet_retry          RETRY lowered from 3 while every write of a record fails: to 1  V not run,    V not run,
+                    after two writes, to 0 after one and to 1 after three. The      S not run     S not run
+                    ring stops at the write that was in flight, with the record
+                    retries source, and the record is not written again
+meet_skip_limit     The snapshot stream of ring 0 at gap window 4 with CRC          V not run,    V not run,
+                    failures. SKIP_LIMIT lowered to 2 at a skip count of 2 raises   S not run     S not run
+                    nothing, and the next job commits. Lowered to 2 below a count
+                    of 3, the count is kept with no resync source until the next
+                    header beat, which caps it and raises the resync source, and
+                    that job commits
+meet_watchdog       A read held for 20,000 cycles raises nothing in 3,000 cycles    V not run,    V not run,
+                    at the reset WATCHDOG bound. WATCHDOG lowered to 1,000 sets     S not run     S not run
+                    the stage watchdog source and SAFE_STATUS[1] by the next read,
+                    and once cleared the source does not fire again in the same
+                    hang
+meet_st_engreset    ST_EXP_SIG written during an engine reset. With the self-test   V not run,    V not run,
+                    BUSY the write in the drain is refused (PROG_ERROR[5]), the     S not run     S not run
+                    engine reset drops the self-test, and a write after it is
+                    taken. With the self-test PENDING and admission off, writes in
+                    the drain and after it are refused, the pending self-test is
+                    kept, and a write after CANCEL is taken
+meet_admit          A CB_CMD START of bank 1, a calibration write and a             V not run,    V not run,
+                    POISON_RINGS write, each swept across the admission of a ring   S not run     S not run
+                    0 job from 10 cycles before its descriptor lands to 29 cycles
+                    after. The job holds the bank or gets 0x41, makes the write
+                    refused or not, and is poisoned or not. The three boundaries
+                    must lie at the distances that the write lengths and the table
+                    give: a job admitted in the cycle of ``pready`` takes the new
+                    POISON_RINGS and still holds a bank that START names, and one
+                    admitted in the first cycle of the access phase refuses the
+                    calibration write
+meet_rank_copy      RANK_FLOOR written to FFFFFF after a ring 0 job is admitted     V not run,    V not run,
+                    and before a ring 1 job is. The first record equals the         S not run     S not run
+                    model's with the old floor, and the second has rank 0, no
+                    peaks and the low-rank flag
+meet_desc_prod      Two DESC_PROD writes with admission off, the second set up 1    V not run,    V not run,
+                    to 14 cycles after the ``pready`` of the first, which starts a  S not run     S not run
+                    prefetch. Exactly two descriptor slots are read, the first at
+                    the slot of DESC_CONS, and RING_STATUS shows two prefetched
+meet_resync         RESYNC of the ring 0 snapshot stream swept from 8 cycles        V not run,    V not run,
+                    before to 23 cycles after the arrival of a replayed snapshot    S not run     S not run
+                    object. When the stream's reference-valid flag shows that the
+                    header was checked before the RESYNC the job keeps code 0x22,
+                    and otherwise it commits with a good record. The next object
+                    passes in both cases
+meet_stream_pair    Two descriptors of ring 0 read back to back, with the second    V not run,    V not run,
+                    header in the cycle after the first object's last beat, as the  S not run     S not run
+                    R channel must show: both good, a good one and a replay (0x12
+                    for the second), and a CRC failure (0x11) and a good one
+==================  ==============================================================  ============  ============
+
 Random test
 -----------
 
