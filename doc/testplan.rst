@@ -213,9 +213,9 @@ accuracy    Peak indices and offsets over 2,000 random scenes                   
                                                                                                         S fail        S fail
 random      About 300 jobs mixing use cases 1 to 5 from the seed (see Random    Use cases 1 to 5, DR3,  V pass,       V pass,
             test)                                                               DR5                     S pass        S pass
-random_     About 200 jobs as in ``random``, with codebook bit flips, the       Use cases 1, 4 and 5,   V not run,    V not run,
-full        periodic self-test under traffic and record retries that run out   self-test, SECDED, DR5  S pass        S pass
-            (see Random test)
+random\_    About 200 jobs as in ``random``, with codebook bit flips, the       Use cases 1, 4 and 5,   V not run,    V not run,
+full        periodic self-test under traffic and record retries that run        self-test, SECDED, DR5  S pass        S pass
+            out (see Random test)
 format      Inbound flags (codebook loads included), reserved descriptor        Object format, use      V fail,       V fail,
             bytes, the unused bits of snap_addr_hi and bytes after the payload  case 2, DR2, DR3        S pass        S pass
             are ignored, and header bytes changed after the CRC fail it.
