@@ -868,6 +868,7 @@ task automatic test_ctrl_credit();
     if (fetches[i].first_read < fetches[i-1].last_beat) overlaps++;
   $display("credit: %0d of %0d fetches overlap the one before at the reset credit", overlaps,
            fetches.size() - 1);
+  if (overlaps == 0) fail("reset credit: no fetch overlaps the job before it");
 
   // one credit: a fetch starts only after the job before it has entered the match engine
   reg_write(RegCredit, 32'h1);
@@ -890,10 +891,11 @@ task automatic test_ctrl_credit();
   snap_first_ar.delete();
   fetch_times(2, 4, fetches);
   for (int i = 1; i < fetches.size(); i++) begin
-    if (fetches[i].first_read - fetches[i-1].last_beat < 3000) begin
+    if (fetches[i].first_read < fetches[i-1].last_beat + 3000) begin
       fail($sformatf(
-           "fetch delay 3000: fetch %0d cycles after the last beat of the job before",
-           fetches[i].first_read - fetches[i-1].last_beat
+           "fetch delay 3000: fetch at %0d, the last beat of the job before at %0d",
+           fetches[i].first_read,
+           fetches[i-1].last_beat
            ));
     end
   end
