@@ -52,20 +52,18 @@ Missed targets
        numeric precision section of the microarchitecture). No second attempt
        was made in this release.
    * - Layout sign-off (``make pnr``), small build
-     - The small build whole has no layout sign-off. Its second layout
-       failed detailed routing with 134 M4 violations, three of them shorts,
-       at the pin edge of one ``fakeregfile_128x64`` score RAM of hd_peak,
-       where the router dropped vias from the M5 track that crosses the
-       pins onto the macro's supply pins. Extraction stopped there, so that
-       layout has no timing figure and no equivalence proof. The best figure
-       is the first layout, from the RTL before ``hd_add_split``: every net
-       routed, no DRC violation, setup slack +313 ps (WC) and +1,144 ps (BC),
-       hold slack +52 ps and +23 ps, with an equivalence proof that gave no
-       verdict within its hour. After these two attempts the miss is listed
-       here. A wider macro halo than the 2 um of the layout settings, or a
-       fixed placement of the score RAMs, is the likely cure, and the
-       equivalence proof of the whole small build needs more than an hour.
-       Every unit of the large build passes (``syn/README.rst``).
+     - The small build whole has no layout sign-off. Its third layout, from
+       ad62098 with the score RAMs' pin edges aligned to the M5 tracks and
+       the rows in front of them cut, routed every net with no DRC violation,
+       with setup slack +287 ps (WC) and +1,089 ps (BC) and hold slack +50 ps
+       and +19 ps. The equivalence proof of that routed netlist gave no
+       verdict in two runs of 34 and 39 minutes, both stopped before their
+       budget ran out, and the first layout's proof gave none in 47 minutes.
+       The layout is also of the RTL before the last fixes of hd_jobs, hd_cb,
+       hd_alive, hd_axi and hd_e2e. The proof of the whole small build needs a
+       run of well over an hour on a free machine. The second layout failed
+       detailed routing at the pins of a score RAM, which the third layout's
+       cure mends (``syn/README.rst``). Every unit of the large build passes.
 
 Weaknesses
 ----------

@@ -213,7 +213,7 @@ accuracy    Peak indices and offsets over 2,000 random scenes                   
                                                                                                         S fail        S fail
 random      About 300 jobs mixing use cases 1 to 5 from the seed (see Random    Use cases 1 to 5, DR3,  V pass,       V pass,
             test)                                                               DR5                     S pass        S pass
-random\_    About 200 jobs as in ``random``, with codebook bit flips, the       Use cases 1, 4 and 5,   V not run,    V not run,
+random\_    About 200 jobs as in ``random``, with codebook bit flips, the       Use cases 1, 4 and 5,   V pass,       V pass,
 full        periodic self-test under traffic and record retries that run        self-test, SECDED, DR5  S pass        S pass
             out (see Random test)
 format      Inbound flags (codebook loads included), reserved descriptor        Object format, use      V fail,       V fail,
@@ -352,21 +352,24 @@ Cross-unit review tests
 -----------------------
 
 These tests come from a review of the places where units meet at the top
-level, and live in ``dv/tb/hd_tb_tests_review.svh``.
+level, and live in ``dv/tb/hd_tb_tests_review.svh``. The V results are of seed
+1 on the RTL of fc8a87a. The S results of ``review_cb_drain`` and
+``review_crc_clear`` on the small build are of the same RTL, and the others of
+the RTL before its fixes.
 
 ==================  ==============================================================  ============  ============
 Test                Checks                                                          Small         Large
 ==================  ==============================================================  ============  ============
-review_cb_drain     A codebook load started while an engine reset drains (a         V fail,       V not run,
-                    descriptor read held for 3,000 cycles keeps it draining) is     S fail        S fail
+review_cb_drain     A codebook load started while an engine reset drains (a         V pass,       V pass,
+                    descriptor read held for 3,000 cycles keeps it draining) is     S pass        S not run
                     dropped without reading its object, its bank reads INVALID
                     afterwards, and a job that names the bank gets the
                     bank-invalid code
-review_stray_clear  An R beat and then a B response with nothing outstanding, each  V pass,       V not run,
+review_stray_clear  An R beat and then a B response with nothing outstanding, each  V pass,       V pass,
                     on the bus in the cycle of the engine clear, raise the stray    S pass        S pass
                     AXI beat source
-review_crc_clear    A descriptor whose CRC fails on its last beat, with an engine   V fail,       V not run,
-                    reset written as that beat arrives: the fault pair leaves idle  S fail        S fail
+review_crc_clear    A descriptor whose CRC fails on its last beat, with an engine   V pass,       V pass,
+                    reset written as that beat arrives: the fault pair leaves idle  S pass        S not run
                     within 32 cycles of the beat and the E2E CRC source is set.
                     After the recovery the descriptor is read again and its job
                     gets code 0x11
@@ -475,13 +478,15 @@ one request by one cycle per trial, and the outcome must change exactly once
 in the sweep, with trials on both sides of the change. At seed 1 in the team
 simulator, on an RTL before the current one, every test passed on both builds
 except ``meet_alive``, ``meet_engreset`` and ``meet_ringsize``. The RTL has
-since been fixed for the first two. ``meet_ringsize`` still fails on both
-builds and is listed in Known issues.
+since been fixed for the first two. The V results below are of seed 1 on the
+RTL of fc8a87a, with the simulator model that ``make test`` builds, run test by
+test. ``meet_ringsize`` still fails on both builds and is listed in Known
+issues.
 
 ==================  ==============================================================  ============  ============
 Test                Checks                                                          Small         Large
 ==================  ==============================================================  ============  ============
-meet_timer          Writes placed on the expiry cycle of the self-test timer and    V not run,    V not run,
+meet_timer          Writes placed on the expiry cycle of the self-test timer and    V pass,       V pass,
                     one or two cycles either side: ENABLE cleared, ST_INTERVAL, an  S not run     S not run
                     ST_OVERRUN clear, an ST_SHAPE write, CANCEL and TRIGGER.
                     PENDING, ST_OVERRUN, ST_SHAPE and PROG_ERROR[5] as the table
@@ -489,27 +494,27 @@ meet_timer          Writes placed on the expiry cycle of the self-test timer and
                     for the old shape, 0x31 for the new) shows which shape it
                     took. The count runs on through an engine reset, which keeps a
                     pending self-test
-meet_rw1c           Clears swept against a new event on the same bit: IRQ_STATUS    V not run,    V not run,
+meet_rw1c           Clears swept against a new event on the same bit: IRQ_STATUS    V pass,       V pass,
                     done bit 0 against the completion of a held record write, and   S not run     S not run
                     FAULT_STATUS and ALIVE_STATUS against an alive stall. Every
                     event sets the bit, ``irq_done_o`` falls only when the bit is
                     cleared, and a clear of one register leaves the bit of the
                     other set
-meet_alive          On every source at WIN_MAX 100, a strobe at WIN_MAX passes and  V not run,    V not run,
+meet_alive          On every source at WIN_MAX 100, a strobe at WIN_MAX passes and  V pass,       V pass,
                     a repeated count at WIN_MAX + 1 gives the expiry alone. The     S not run     S not run
                     next strobe arms without a check, and a repeat after it is a
                     stall. FAULT_STATUS holds the stall and expiry sources
-meet_reset_access   A write of RETRY, IRQ_ENABLE or ST_EXP_SIG, and a read of ID,   V not run,    V not run,
+meet_reset_access   A write of RETRY, IRQ_ENABLE or ST_EXP_SIG, and a read of ID,   V pass,       V pass,
                     started in each of the first five cycles after the release of   S not run     S not run
                     ``rst_ni``. Each completes without ``pslverr``, the written
                     value reads back, and ID reads its reset value
-meet_rr             Four rings of equal priority, each with a checked descriptor,   V not run,    V not run,
+meet_rr             Four rings of equal priority, each with a checked descriptor,   V pass,       V pass,
                     released together by CTRL.ENABLE after ring 2 or ring 0 was     S not run     S not run
                     admitted last. Records follow in round-robin order from the
                     ring after it. A RING_CTRL write of PRIORITY 0 to ring 3
                     before admission opens leaves the order, and one of PRIORITY 7
                     to ring 1 puts ring 1 first, followed by rings 2, 3 and 0
-meet_engreset       In the drain of an engine reset, held by a 3,000-cycle read: a  V not run,    V not run,
+meet_engreset       In the drain of an engine reset, held by a 3,000-cycle read: a  V pass,       V pass,
                     CB_CMD START of bank 1, which makes the bank INVALID and is     S not run     S not run
                     dropped without a read, DESC_CONS, RING_SIZE and REC_COUNTER
                     of a disabled idle ring, which are taken (CPL_PROD follows
@@ -519,56 +524,56 @@ meet_engreset       In the drain of an engine reset, held by a 3,000-cycle read:
                     object when the engine reset is written is dropped and leaves
                     bank 1 INVALID. Bank 1 is then reloaded and used by one job
                     per ring, with no stray AXI beat source
-meet_engreset_safe  A class-2 alive stall swept across the end of an engine reset   V not run,    V not run,
+meet_engreset_safe  A class-2 alive stall swept across the end of an engine reset   V pass,       V pass,
                     of an idle engine, from 16 cycles before the first STATUS read  S not run     S not run
                     that shows IN_SERVICE to 8 cycles after it. The stall bit is
                     set in every trial, and the safe state remains after the
                     engine reset only for the later stalls
-meet_stop           A RING_CTRL write that sets ENABLE on a ring stopped at RETRY   V not run,    V not run,
+meet_stop           A RING_CTRL write that sets ENABLE on a ring stopped at RETRY   V pass,       V pass,
                     0 is refused: ``pslverr``, ENABLE and PRIORITY unchanged,       S not run     S not run
                     STOPPED kept, PROG_ERROR[1] and the programming error source.
                     A write that clears ENABLE is taken with its PRIORITY. The
                     DESC_CONS write of the recovery clears STOPPED so that the
                     ring can be enabled, and the engine reset clears it as well
-meet_stop_sweep     A RING_CTRL write of ENABLE with PRIORITY 5 swept across the    V not run,    V not run,
+meet_stop_sweep     A RING_CTRL write of ENABLE with PRIORITY 5 swept across the    V pass,       V pass,
                     failed record write that stops ring 1 at RETRY 0. The ring      S not run     S not run
                     ends stopped and disabled in every trial. A refused write
                     leaves PRIORITY 0 and sets PROG_ERROR[1], and a taken write
                     sets PRIORITY 5 and leaves PROG_ERROR clear
-meet_ringsize       RING_SIZE of a disabled idle ring is refused with two           V not run,    V not run,
+meet_ringsize       RING_SIZE of a disabled idle ring is refused with two           V fail,       V fail,
                     descriptors prefetched (PROG_ERROR[0]) and with a descriptor    S not run     S not run
                     read outstanding, and is taken once a DESC_CONS write has
                     dropped them and the dropped read has landed. The recovery's
                     writes made with a descriptor read out, which lands after the
                     RESYNC and before the ring reads the same slot again: no E2E
                     source and a good record
-meet_cal            While a job holds calibration set 0, writes to the undefined    V not run,    V not run,
+meet_cal            While a job holds calibration set 0, writes to the undefined    V pass,       V pass,
                     address above the last coefficient of sets 0 and 1 complete     S not run     S not run
                     with ``pslverr`` and leave PROG_ERROR and the programming
                     error source clear. A write to a coefficient of set 0 is
                     refused with PROG_ERROR[6]
-meet_retry          RETRY lowered from 3 while every write of a record fails: to 1  V not run,    V not run,
+meet_retry          RETRY lowered from 3 while every write of a record fails: to 1  V pass,       V pass,
                     after two writes, to 0 after one and to 1 after three. The      S not run     S not run
                     ring stops at the write that was in flight, with the record
                     retries source, and the record is not written again
-meet_skip_limit     The snapshot stream of ring 0 at gap window 4 with CRC          V not run,    V not run,
+meet_skip_limit     The snapshot stream of ring 0 at gap window 4 with CRC          V pass,       V pass,
                     failures. SKIP_LIMIT lowered to 2 at a skip count of 2 raises   S not run     S not run
                     nothing, and the next job commits. Lowered to 2 below a count
                     of 3, the count is kept with no resync source until the next
                     header beat, which caps it and raises the resync source, and
                     that job commits
-meet_watchdog       A read held for 20,000 cycles raises nothing in 3,000 cycles    V not run,    V not run,
+meet_watchdog       A read held for 20,000 cycles raises nothing in 3,000 cycles    V pass,       V pass,
                     at the reset WATCHDOG bound. WATCHDOG lowered to 1,000 sets     S not run     S not run
                     the stage watchdog source and SAFE_STATUS[1] by the next read,
                     and once cleared the source does not fire again in the same
                     hang
-meet_st_engreset    ST_EXP_SIG written during an engine reset. With the self-test   V not run,    V not run,
+meet_st_engreset    ST_EXP_SIG written during an engine reset. With the self-test   V pass,       V pass,
                     BUSY the write in the drain is refused (PROG_ERROR[5]), the     S not run     S not run
                     engine reset drops the self-test, and a write after it is
                     taken. With the self-test PENDING and admission off, writes in
                     the drain and after it are refused, the pending self-test is
                     kept, and a write after CANCEL is taken
-meet_admit          A CB_CMD START of bank 1, a calibration write and a             V not run,    V not run,
+meet_admit          A CB_CMD START of bank 1, a calibration write and a             V pass,       V pass,
                     POISON_RINGS write, each swept across the admission of a ring   S not run     S not run
                     0 job from 10 cycles before its descriptor lands to 29 cycles
                     after. The job holds the bank or gets 0x41, makes the write
@@ -578,21 +583,21 @@ meet_admit          A CB_CMD START of bank 1, a calibration write and a         
                     POISON_RINGS and still holds a bank that START names, and one
                     admitted in the first cycle of the access phase refuses the
                     calibration write
-meet_rank_copy      RANK_FLOOR written to FFFFFF after a ring 0 job is admitted     V not run,    V not run,
+meet_rank_copy      RANK_FLOOR written to FFFFFF after a ring 0 job is admitted     V pass,       V pass,
                     and before a ring 1 job is. The first record equals the         S not run     S not run
                     model's with the old floor, and the second has rank 0, no
                     peaks and the low-rank flag
-meet_desc_prod      Two DESC_PROD writes with admission off, the second set up 1    V not run,    V not run,
+meet_desc_prod      Two DESC_PROD writes with admission off, the second set up 1    V pass,       V pass,
                     to 14 cycles after the ``pready`` of the first, which starts a  S not run     S not run
                     prefetch. Exactly two descriptor slots are read, the first at
                     the slot of DESC_CONS, and RING_STATUS shows two prefetched
-meet_resync         RESYNC of the ring 0 snapshot stream swept from 8 cycles        V not run,    V not run,
+meet_resync         RESYNC of the ring 0 snapshot stream swept from 8 cycles        V pass,       V pass,
                     before to 23 cycles after the arrival of a replayed snapshot    S not run     S not run
                     object. When the stream's reference-valid flag shows that the
                     header was checked before the RESYNC the job keeps code 0x22,
                     and otherwise it commits with a good record. The next object
                     passes in both cases
-meet_stream_pair    Two descriptors of ring 0 read back to back, with the second    V not run,    V not run,
+meet_stream_pair    Two descriptors of ring 0 read back to back, with the second    V pass,       V pass,
                     header in the cycle after the first object's last beat, as the  S not run     S not run
                     R channel must show: both good, a good one and a replay (0x12
                     for the second), and a CRC failure (0x11) and a good one

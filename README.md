@@ -75,8 +75,9 @@ make formal     # SymbiYosys proofs of slot, bank, CRC and record-order rules (s
 make mutants    # the planted-fault table, each fault applied to a copy and run against its test
 make test       # unit and top-level tests, closing with "N passed, N failed"
 make coverage   # line, branch and cover-point coverage of both builds from the top-level tests
-make test-4state # the top-level tests in the team simulator from a random start state (not in CI)
-make gate       # frame on the small build's netlist, four-state from X, outputs known after reset (not in CI)
+make test-random-start # the top-level tests in the team simulator from a random start state (not in CI)
+make test-x     # the top-level tests in the team simulator, four-state from X (not in CI)
+make gate       # frame, smoke, reset, e2e, alive, safe and the ctrl_* tests on the small build's netlist, four-state from X, outputs known after reset (not in CI)
 make model      # Rumur models of the read path and the checker pipeline (not in CI)
 make synth      # synthesis of both builds at 450 MHz (not in CI); make synth-unit UNIT=name for one unit
 make pnr        # layout of the small build whole and the large build unit by unit, with equivalence (not in CI); PNR_TOP=name for one
@@ -86,34 +87,51 @@ make throughput SEED=2 # the throughput measurement of both builds at another se
 CI runs `bash .ci/run`, which installs NumPy and SciPy when they are missing
 and runs `make ci` (lint, elab, formal, mutants, test and coverage). Every
 test, proof task and planted fault is a make job of its own, so `make ci`,
-`make test`, `make formal` and `make mutants` run them side by side within
-one budget of `nproc` jobs (`PARALLEL=N` or `make -jN` sets another), and the
+`make test`, `make formal` and `make mutants` run them side by side within one
+budget of `nproc` jobs (`PARALLEL=N` or `make -jN` sets another), and the
 simulator's compiles and the equivalence proofs take their jobs from the same
 budget. The longest runs start first. The last full run of `.ci/run` took 46
 minutes on eight cores shared with a synthesis run, and passed. Each step
-writes its log under `build/` (`build/logs/test` for the tests), and
-`make ci` closes with one line per
-check and the report of any check that failed. The tools used for each step
-and their versions are listed in `tools/README.rst`.
+writes its log under `build/` (`build/logs/test` for the tests), and `make ci`
+closes with one line per check and the report of any check that failed.
+`make test/NAME` runs one test of the report's list (`make test/smoke-small`)
+and fails with it. The tools used for each step and their versions are listed in
+`tools/README.rst`.
 
 ## Version 1.0
 
 The ID register reads version 1.0, and every feature of the requirements is
-built. The release sign-off is not complete: the large build passes its layout
-sign-off unit by unit, but the small build's layout failed detailed routing at
-the pins of one score RAM of hd_peak, and no layout of it has an equivalence
-proof (`doc/known_issues.rst`). The QR array works on 24-bit words where the
-requirements name 20-bit CORDIC cells, because 20-bit words cannot reach the
-accuracy target (numeric precision section of `doc/microarchitecture.rst`).
-The changes since the previous state of the repository are the 24-bit basis
-and QR words with 22 micro-rotations and 20-bit Q^H rows, a RANK_FLOOR reset
-value of 0x10, an admission credit reset value of 5 in the small build,
-registered alive inputs, a self-test expiry that is taken when it meets an
-ST_INTERVAL write, the layout flow (`make pnr`), the gate-level test
-(`make gate`), the `random` top-level test, a stage watchdog on the AXI
-manager, a CB_CMD write that no longer raises a programming error from a
-START bit on a lane without its strobe, and the `ctrl_*`, `format` and `corner`
-top-level tests written from the specification.
+built. The release sign-off is not complete. The large build passes its
+layout sign-off unit by unit. The small build's third layout routes every net
+with no DRC violation and no negative slack at either corner, but no layout of
+the small build has a finished equivalence proof, and that layout is of the
+RTL before the last fixes below (`doc/known_issues.rst`). The QR array works on
+24-bit words where the requirements name 20-bit CORDIC cells, because 20-bit
+words cannot reach the accuracy target (numeric precision section of
+`doc/microarchitecture.rst`).
+
+The changes since the previous state of the repository:
+
+- The specification gives the outcome of every meeting of requests on a ring,
+  register or admission of hd_jobs. A stopped ring refuses ENABLE until its
+  recovery's DESC_CONS write, RING_SIZE is refused while the ring holds
+  descriptors read under the old size, and a write to an undefined
+  calibration address is only a bus error.
+- A codebook load started during an engine-reset drain makes its bank INVALID
+  and is dropped by the clear, where it used to leave the bank VALID with the
+  old codebook.
+- The engine clear waits for the checker of hd_e2e, so that the faults of the
+  last drained beats are raised, and stray R and B beats in the clear cycle
+  are reported.
+- An alive strobe that comes with the expiry at WIN_MAX + 1 is part of the
+  expiry only.
+- The small build's layout keeps cells off the pin edges of the score RAMs.
+- New top-level tests: the `meet_*` tests of the specification's contention
+  outcomes, the `review_*` tests of the cross-unit review and `random_full`
+  (codebook bit flips, the self-test under traffic and record retries that run
+  out). `make test-x` runs the top-level tests from X in the team simulator,
+  `make gate` runs 17 tests on the small build's netlist, and four planted
+  faults (M42 to M45) cover the AXI write engine.
 
 ## Measured results
 
@@ -136,9 +154,10 @@ targets are those of the requirements.
 | Formal proofs (small build) | all pass | 22 of 22 proof tasks, the wrap witness failing as it must | | `make formal` |
 | Planted faults | all caught, at most 2 waived | 31 killed, 4 proved equivalent, 2 waived (37 rows) | | `make mutants` |
 | Setup slack at 450 MHz with 150 ps held back for wires, synthesis estimate (ps) | 0 or more | +31 | +3 (units alone: `hd_qr` +5, `hd_match` +19, `hd_cov` +2) | `make synth`, `make synth-unit` |
-| Top-level tests from a random start state in the team simulator | all pass | every test but `accuracy` (offset target) | every test but `accuracy` (offset target) | `make test-4state` |
-| `frame` on the synthesized small netlist, four-state from X, control outputs known after reset | pass | pass | not run | `make gate` |
-| Layout at the WC and BC corners: routed, no DRC, no negative setup or hold slack, routed netlist equal to the RTL | all tops | whole: 134 router DRC violations at one score RAM macro (missed); the first layout, of older RTL, routed clean with setup +313 / +1,144 ps and hold +52 / +23 ps at WC / BC but has no equivalence proof | unit by unit: 11 of 11 units pass and are proved equal; worst setup +102 / +1,001 ps and worst hold +7 / +15 ps at WC / BC | `make pnr` |
+| Top-level tests four-state from X in the team simulator, on the RTL before the `meet_*`, `review_*` and `random_full` tests and fixes | all pass | every test but `accuracy` (offset target) | every test but `accuracy` (offset target) | `make test-x` |
+| Top-level tests from a random start state in the team simulator | all pass | not run on this RTL | not run on this RTL | `make test-random-start` |
+| Gate-level tests (`frame`, `smoke`, `reset`, `e2e`, `alive`, `safe`, `ctrl_*`) on the synthesized small netlist of the same RTL, four-state from X, control outputs known after reset | pass | 17 of 17 pass | not run | `make gate` |
+| Layout at the WC and BC corners: routed, no DRC, no negative setup or hold slack, routed netlist equal to the RTL | all tops | whole, third layout (RTL before the last fixes): routed with 0 DRC, setup +287 / +1,089 ps and hold +50 / +19 ps at WC / BC, proof without a verdict (missed) | unit by unit: 11 of 11 units pass and are proved equal; worst setup +182 / +1,001 ps and worst hold +28 / +17 ps at WC / BC | `make pnr` |
 
 The coverage, formal and planted-fault figures come from the last full run of
 `.ci/run`, which passed in 46 minutes on eight cores shared with a synthesis
