@@ -28,11 +28,11 @@ class alive_model;
     if (armed) begin
       k = cycle - last_cycle;
       expected = last_count + cfg.increment;
-      if (strobe) begin
+      // a strobe at WIN_MAX + 1 is part of the expiry and is not judged
+      if (strobe && k <= longint'(cfg.win_max)) begin
         if (count == last_count) kinds[0] = 1;
         else if (count != expected) kinds[1] = 1;
         if (k < longint'(cfg.win_min)) kinds[2] = 1;
-        if (k > longint'(cfg.win_max)) kinds[3] = 1;
       end else if (k == longint'(cfg.win_max) + 1) begin
         kinds[3] = 1;
       end
