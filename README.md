@@ -90,8 +90,8 @@ test, proof task and planted fault is a make job of its own, so `make ci`,
 `make test`, `make formal` and `make mutants` run them side by side within one
 budget of `nproc` jobs (`PARALLEL=N` or `make -jN` sets another), and the
 simulator's compiles and the equivalence proofs take their jobs from the same
-budget. The longest runs start first. The last full run of `.ci/run` took 46
-minutes on eight cores shared with a synthesis run, and passed. Each step
+budget. The longest runs start first. The last full run of `.ci/run` took 66
+minutes on eight cores shared with layout runs. Each step
 writes its log under `build/` (`build/logs/test` for the tests), and `make ci`
 closes with one line per check and the report of any check that failed.
 `make test/NAME` runs one test of the report's list (`make test/smoke-small`)
@@ -149,10 +149,10 @@ targets are those of the requirements.
 | Matched offsets within 0.05 grid step, seed 1 / seed 2 | all | 3,069 of 3,070 / 3,097 of 3,100 (missed) | 2,789 of 2,791 / 2,728 of 2,729 (missed) | `make test`, `make -k accuracy SEED=2` |
 | Cycles from the offending beat to the fault pair, worst of the measured faults | 32 | 11 | 10 | `make test` (`e2e`, `stray`) |
 | QR initiation interval (cycles per basis) | 256 small, 512 large | 200 | 400 | `make test` (`unit-qr`) |
-| Line and branch coverage of the RTL, top-level tests | 90% each | 98.1% lines, 95.5% branches | 98.2% lines, 95.8% branches | `make coverage` |
+| Line and branch coverage of the RTL, top-level tests | 90% each | 98.1% lines, 95.8% branches | 98.2% lines, 96.0% branches | `make coverage` |
 | Cover points of the test plan hit | all | 41 of 41 in each build | | `make coverage` |
 | Formal proofs (small build) | all pass | 22 of 22 proof tasks, the wrap witness failing as it must | | `make formal` |
-| Planted faults | all caught, at most 2 waived | 31 killed, 4 proved equivalent, 2 waived (37 rows) | | `make mutants` |
+| Planted faults | all caught, at most 2 waived | 34 killed, 5 proved equivalent, 2 waived (41 rows) | | `make mutants` |
 | Setup slack at 450 MHz with 150 ps held back for wires, synthesis estimate (ps) | 0 or more | +31 | +3 (units alone: `hd_qr` +5, `hd_match` +19, `hd_cov` +2) | `make synth`, `make synth-unit` |
 | Top-level tests four-state from X in the team simulator, on the RTL before the `meet_*`, `review_*` and `random_full` tests and fixes | all pass | every test but `accuracy` (offset target) | every test but `accuracy` (offset target) | `make test-x` |
 | Top-level tests from a random start state in the team simulator | all pass | not run on this RTL | not run on this RTL | `make test-random-start` |
@@ -160,8 +160,14 @@ targets are those of the requirements.
 | Layout at the WC and BC corners: routed, no DRC, no negative setup or hold slack, routed netlist equal to the RTL | all tops | whole, third layout (RTL before the last fixes): routed with 0 DRC, setup +287 / +1,089 ps and hold +50 / +19 ps at WC / BC, proof without a verdict (missed) | unit by unit: 11 of 11 units pass and are proved equal; worst setup +182 / +1,001 ps and worst hold +28 / +17 ps at WC / BC | `make pnr` |
 
 The coverage, formal and planted-fault figures come from the last full run of
-`.ci/run`, which passed in 46 minutes on eight cores shared with a synthesis
-run, on the RTL of this version. The width choice of the QR array looked at
+`.ci/run`, on a clean clone of the RTL of this version (fc8a87a). That run
+failed two checks, which were then mended. The safety unit test's own alive
+model still judged a strobe at WIN_MAX + 1 as a stall, which the alive fix of
+this version makes an expiry alone, and four coverage waivers named guard lines
+of hd_e2e_check that had moved by two lines. After the mends the safety unit
+test passed on both builds and the coverage step passed over the data of that
+run, with the figures above. Every other check passed, with 128 tests passing
+and the four listed failures. The width choice of the QR array looked at
 seed-2 scenes of the small build as well as seed 1, so the seed-2 figures are
 not independent of it. The offset target is missed by one to three peaks per
 run, so `accuracy` fails on both builds. The misses are classified in the
@@ -170,15 +176,14 @@ other open point are listed in `doc/known_issues.rst`.
 
 ## Not run
 
-`make pnr`, `make gate`, `make test-4state`, `make synth` and `make model`
-run outside CI, and the figures above are from their last runs. The large
-build's netlist is not simulated, and the unit testbenches and the top-level
-tests from X run in the team simulator by hand only. Every top-level test,
-the `ctrl_*`, `format` and `corner` tests included, was run from a random
-start state in the team simulator on the current RTL with the command of
-`make test-4state`, and the tests before those three groups were run from X
-as well, on the RTL before the AXI watchdog. `make gate` ran `frame` on the
-netlist of the current RTL, and `smoke`, `reset`, `e2e`, `alive` and `safe`
-were run by hand on the netlist before the AXI watchdog and the CB_CMD fix.
-The layout flow and its results, with the RTL commit of each layout, are
-described in `syn/README.rst`, and the commands of each tool are in `tools/`.
+`make pnr`, `make gate`, `make test-x`, `make test-random-start`, `make synth`
+and `make model` run outside CI, and the figures above are from their last
+runs. `make test-x` and `make gate` ran on the RTL of ad62098, before the
+fixes of the `meet_*` and `review_*` tests, and `make test-random-start` was
+not run on this version. The new `meet_*`, `review_*` and `random_full` tests
+ran in Verilator on this version (in CI) and partly in the team simulator. The
+large build's netlist is not simulated, and the unit testbenches run in the
+team simulator by hand only. `make synth` of the whole builds was not run
+again on this version, whose RTL changes were laid out unit by unit. The
+layout flow and its results, with the RTL commit of each layout, are described
+in `syn/README.rst`, and the commands of each tool are in `tools/`.
