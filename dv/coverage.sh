@@ -6,7 +6,7 @@ cd "$root"
 target=${TARGET:-90}
 parallel=${PARALLEL:-$(nproc)}
 waivers=dv/coverage_waivers.txt
-known=$(sed -n 's/^   \* - ``\([a-z0-9_-]*\)``.*/\1/p' doc/known_issues.rst)
+known=$(bash dv/regress.sh known)
 status=0
 
 fail() {

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# usage: regress.sh list | run NAME [SIMULATOR] | verdict NAME [SIMULATOR] | report [SIMULATOR [NAME...]]
+# usage: regress.sh list | known | run NAME [SIMULATOR] | verdict NAME [SIMULATOR] |
+#   report [SIMULATOR [NAME...]]
 # make test runs each listed test as a job of its own and then the report. A run records its
 # verdict and succeeds, and verdict fails unless the recorded verdict is a pass.
 # Tests listed in doc/known_issues.rst are reported on their own line and do not fail the run.
@@ -23,6 +24,11 @@ list() {
     echo "unit-$unit-large"
     echo "unit-$unit-small"
   done
+}
+
+# the failing tests listed in doc/known_issues.rst, one NAME-BUILD a line
+known() {
+  sed -n 's/^   \* - ``\([a-z0-9_-]*\)``.*/\1/p' doc/known_issues.rst
 }
 
 log_folder() {
@@ -73,7 +79,7 @@ report() {
   logs=$(log_folder "$simulator")
   shift
   chosen=("$@")
-  known=$(sed -n 's/^   \* - ``\([a-z0-9_-]*\)``.*/\1/p' doc/known_issues.rst)
+  listed_known=$(known)
   passed=0
   listed=0
   unexpected=0
@@ -88,7 +94,7 @@ report() {
     if [ "$verdict" != FAIL ]; then
       echo "FAIL $name (did not run)"
       unexpected=$((unexpected + 1))
-    elif echo "$known" | grep -qx "$name"; then
+    elif echo "$listed_known" | grep -qx "$name"; then
       echo "FAIL $name (known issue)"
       listed=$((listed + 1))
     else
@@ -103,11 +109,12 @@ report() {
 
 case ${1:-} in
   list) list ;;
+  known) known ;;
   run) run "$2" "${3:-verilator}" ;;
   verdict) verdict "$2" "${3:-verilator}" ;;
   report) report "${2:-verilator}" "${@:3}" ;;
   *)
-    echo "usage: $0 list | run NAME [SIMULATOR] | verdict NAME [SIMULATOR] | report [SIMULATOR [NAME...]]" >&2
+    echo "usage: $0 list | known | run NAME [SIMULATOR] | verdict NAME [SIMULATOR] | report [SIMULATOR [NAME...]]" >&2
     exit 2
     ;;
 esac
