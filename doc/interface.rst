@@ -245,7 +245,7 @@ also raises the programming error source.
 =====  ====================================================================
 Bit    Refused write
 =====  ====================================================================
-[3:0]  RING_SIZE, DESC_CONS or REC_COUNTER of ring r (bit r), or RING_CTRL setting ENABLE while ring r is stopped
+[3:0]  RING_SIZE, DESC_CONS, REC_COUNTER, DESC_BASE_LO or DESC_BASE_HI of ring r (bit r), or RING_CTRL setting ENABLE while ring r is stopped
 [4]    CB_CMD with START while a load is queued or running
 [5]    A self-test setup register while a self-test is pending or busy
 [6]    A calibration coefficient of a set that an admitted job uses
@@ -335,7 +335,11 @@ operation). RING_SIZE is also refused while the ring holds a prefetched
 descriptor (RING_STATUS[7:4] not zero) or has a descriptor read outstanding,
 because those descriptors were read from the slots of the old size. A DESC_CONS
 write drops them, and a read that is still outstanding then completes on the bus
-and is discarded. RING_STATUS.IDLE is set when no admitted job of the ring is
+and is discarded: it raises no fault, and leaves the stream's reference, its
+reference-valid flag and its skip count as they were. DESC_BASE_LO and
+DESC_BASE_HI take a write only while RING_CTRL.ENABLE is clear and the ring
+has no descriptor read outstanding, and refuse it otherwise (PROG_ERROR[r]).
+Descriptors already prefetched stay and are admitted as they were read. RING_STATUS.IDLE is set when no admitted job of the ring is
 waiting for its record completion. RING_STATUS[7:4] counts checked descriptors
 waiting for admission. A ring has at most 16 records written and not yet passed by
 CPL_PROD, and record assembly for that ring waits beyond that. Forwarded
@@ -348,10 +352,10 @@ Safety
 =======  ===============  ======  ==========  =====================================================================
 Offset   Name             Access  Reset       Fields
 =======  ===============  ======  ==========  =====================================================================
-0x400    FAULT_STATUS     RW1C    0           [20:0] sticky status, one bit per fault source
-0x404    FAULT_ENABLE     RW      1FFFFF      [20:0] source enable
+0x400    FAULT_STATUS     RW1C    0           [21:0] sticky status, one bit per fault source
+0x404    FAULT_ENABLE     RW      3FFFFF      [21:0] source enable
 0x408    FAULT_CLASS0     RW      55455555    Bits [2i+1:2i] reaction class of source i, i = 0 to 15
-0x40C    FAULT_CLASS1     RW      155         Bits [2i+1:2i] reaction class of source 16 + i, i = 0 to 4
+0x40C    FAULT_CLASS1     RW      555         Bits [2i+1:2i] reaction class of source 16 + i, i = 0 to 5
 0x410    FAULT_FIRST      RO      0           [4:0] first source, [11:8] stream of the first E2E fault, [31] valid
 0x414    IRQ_STATUS       RW1C    0           [3:0] ring done, [8] error
 0x418    IRQ_ENABLE       RW      0           [3:0] done enables, [8] error enable
@@ -361,6 +365,7 @@ Offset   Name             Access  Reset       Fields
 0x428    ECC_CORR         RW      0           Codebook words corrected, saturating. A write clears it
 0x42C    ECC_UNCORR       RW      0           Uncorrectable codebook words, saturating. A write clears it
 0x430    ECC_LAST         RO      0           [8:0] word address, [17:16] bank, [30] uncorrectable, [31] valid
+0x434    BUS_TIMEOUT      RW      10000       [23:0] age bound of the oldest read and the oldest write in cycles (0 refused)
 =======  ===============  ======  ==========  =====================================================================
 
 Each alive source s has four registers at ``0x440 + 0x10 * s``.
@@ -386,6 +391,7 @@ Bit     Source                   Bit     Source                   Bit     Source
 4       E2E resync               11      ECC uncorrectable        18      self-test mismatch
 5       AXI read error           12      alive stall              19      self-test skipped
 6       AXI write error          13      alive jump               20      programming error
+                                                                  21      bus timeout
 ======  =======================  ======  =======================  ======  ========================
 
 Reaction classes are 0 (status and interrupt), 1 (fault pair) and 2
@@ -398,7 +404,9 @@ saturates at FFFFFFFF, a write of any value clears it, and a word reported in
 the same cycle as that write is counted after the clear. ECC_LAST holds the
 bank and word address of the last such word, with bit 30 set when it was
 uncorrectable. Bit 31 is set by the first report after reset. The engine reset
-keeps all three registers.
+keeps all three registers. A job whose fault code is set when it reaches the
+match engine reads no codeword and so is never counted. A job that meets an
+uncorrectable word still reads every codeword it names, and each is counted.
 
 Calibration
 ~~~~~~~~~~~
@@ -532,7 +540,10 @@ earlier object in flight therefore cannot erase it.
 
 The first object after reset, an engine reset or a RESYNC passes the counter
 check with any counter. A skip count that reaches SKIP_LIMIT raises the resync
-fault source and stays at the limit until a commit or a RESYNC. The counter
+fault source once, in the cycle of the object or skipped job that brings it to
+the limit, and stays at the limit until a commit or a RESYNC. Objects that
+fail while the count is already at the limit do not raise the resync source
+again. The counter
 check of a stream can be disabled, and is disabled at reset for the self-test
 stream, whose object is read again at every interval.
 
@@ -769,14 +780,18 @@ Every fault source has an enable, a sticky status and a reaction class. The
 fault pair shows the fault code while any enabled status bit of class 1 or 2 is
 set, and returns to idle when those bits are cleared. A status bit of class 2
 puts the engine into the safe state. In the safe state the engine admits no
-job, issues no new AXI request, lets outstanding transactions finish and
-writes no more records. Only ``rst_ni`` and the engine reset leave it. The
-stage watchdogs are held cleared in the safe state.
+job, lets outstanding transactions finish and writes no more records. From
+the first cycle of the safe state no ``ar_valid`` or ``aw_valid`` rises. An
+address whose valid was already high stays valid until it is accepted, every
+accepted write sends all its W beats, and ``r_ready`` and ``b_ready`` stay
+high, so the safe state never leaves a burst open on the interconnect. Only
+``rst_ni`` and the engine reset leave it. The stage watchdogs are held cleared
+in the safe state.
 
 A stage watchdog fires when a stage holds a job for WATCHDOG cycles without
-progress. It raises the stage watchdog source and stops the own alive
-counter. The own alive counter otherwise counts in every state, the safe state
-included, stepping by one every OWN_ALIVE cycles.
+progress. It raises the stage watchdog source and holds the own alive
+counter while the hang lasts. The own alive counter otherwise counts in every
+state, the safe state included, stepping by one every OWN_ALIVE cycles.
 
 Status bits are set in the cycle after their event. The fault pair leaves idle
 two cycles after the event reaches the safety unit, and the interrupts and the
@@ -792,7 +807,10 @@ at once.
 
 A stage watchdog trips after WATCHDOG + 1 busy cycles without progress. It
 raises source 16 once per hang, and the stage re-arms when it moves or goes
-idle. The own counter stops whatever FAULT_ENABLE holds.
+idle. The own counter stops whatever FAULT_ENABLE holds, and SAFE_STATUS[1]
+is set, until every tripped stage has moved or gone idle. The counter then
+resumes from the value it held, with its next step OWN_ALIVE cycles later.
+An engine reset and ``rst_ni`` also end the hold.
 
 Seven stages are watched: hd_cond, hd_cov, hd_qr, hd_match, hd_peak, the
 record assembly of hd_jobs, and the AXI manager. The AXI manager is busy while
@@ -800,6 +818,18 @@ a burst is outstanding, a request waits for its address handshake or a write
 burst is open, and it moves on every AR, R, AW, W or B handshake. A read or
 write that the interconnect never answers therefore trips the watchdog once
 the rest of the engine has come to a stop behind it.
+
+The bus timeout watches single transactions. The oldest read is aged from the
+first cycle of its ``ar_valid`` to its last R beat, and the oldest write from
+the first cycle of its ``aw_valid`` or of its first ``w_valid``, whichever
+comes first, to its B response. A read or write becomes the oldest when the
+one before it ends, and its age then counts from its own start. When either
+age passes BUS_TIMEOUT cycles, the bus timeout source (21) fires, also while
+other transactions move, and fires once for that transaction. The own alive
+counter keeps counting. A transaction that the interconnect never completes
+can only be recovered by ``rst_ni``, because the engine reset waits for every
+outstanding transaction. The fault pair leaves idle within BUS_TIMEOUT + 32
+cycles of the start of the transaction when the source's class is 1 or 2.
 
 Alive monitoring
 ~~~~~~~~~~~~~~~~
@@ -849,7 +879,9 @@ dropped and raise the stray AXI beat source.
 The engine reset is started by CTRL.ENG_RESET and needs no help from the
 fabric. It stops admission and new requests, completes every open W burst,
 takes the R and B beats of every outstanding transaction, raises the faults of
-the beats it has taken, and then clears the pipeline, the stream state
+the beats it has taken, waits for the codebook reads still being decoded, so
+that they are counted and an uncorrectable word invalidates its bank, and then
+clears the pipeline, the stream state
 (reference, skip count), ring positions (DESC_CONS, CPL_PROD, prefetched
 descriptors), ring ENABLE and STOPPED bits, record retries that have not been
 issued, codebook loads that have not committed, a BUSY self-test and the safe
