@@ -64,6 +64,20 @@ def candidate_lines(path):
                     break
 
 
+def changed_lines(since, path):
+    """Line numbers of path added or changed since a commit, from git's zero-context diff."""
+    diff = subprocess.run(["git", "-C", ROOT, "diff", "-U0", since, "--", path],
+                          capture_output=True, text=True, check=True).stdout
+    if not diff and subprocess.run(["git", "-C", ROOT, "cat-file", "-e", f"{since}:{path}"],
+                                   capture_output=True).returncode != 0:
+        sys.exit(f"{path} is not in {since} and not tracked: name it with --whole")
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        lines.update(range(start, start + count))
+    return lines
+
+
 def draw(args):
     if os.path.exists(TABLE) and not args.add:
         sys.exit("mutants.tsv exists: rows are only added (--add)")
@@ -85,8 +99,9 @@ def draw(args):
         sources = [(unit, os.path.join("rtl", unit, name)) for unit in UNITS
                    for name in sorted(os.listdir(os.path.join(ROOT, "rtl", unit)))]
     for unit, path in sources:
+        changed = changed_lines(args.since, path) if args.since and path not in args.whole else None
         for number, text, old, new in candidate_lines(os.path.join(ROOT, path)):
-            if (path, str(number)) in taken:
+            if (path, str(number)) in taken or (changed is not None and number not in changed):
                 continue
             kind = "control" if CONTROL.search(text) else "other"
             pools[kind].append("\t".join([unit, kind, path, str(number), old, new]))
@@ -265,6 +280,9 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--add", action="store_true")
     draw_parser.add_argument("--kinds", nargs="+", default=["control", "other"])
+    draw_parser.add_argument("--since", help="draw only from lines added or changed since this commit")
+    draw_parser.add_argument("--whole", nargs="+", default=[],
+                             help="files drawn from in full with --since")
     draw_parser.add_argument("--files", nargs="+", help="draw from these files only")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default="small")
