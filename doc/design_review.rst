@@ -217,3 +217,67 @@ requirements and the plan. Both findings held and the plan was fixed.
      - ``throughput`` on both builds at seeds 1 to 3 (2,000 jobs, reads of
        100 to 400 cycles, write back-pressure, at the target rate), and
        the large build's worst latency
+
+Review of the release fixes and the second widening
+---------------------------------------------------
+
+The second widening of the basis and QR words (up to 28 bits) and the safety
+changes (no new AXI address in the safe state, a bus timeout per transaction)
+were reviewed from the requirements and the plan. All four findings held and
+the plan was fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR15
+     - From idle, jobs A and B on two rings are admitted back to back with
+       reads of 400 and 100 cycles. B cannot pass A, so B's latency is its
+       front end, the QR latency and two match passes past its own last beat,
+       about 2,950 cycles at the 24-bit array before write back-pressure and
+       more with each added micro-rotation. The credit window bounds latency
+       only when fetches are spaced.
+     - high
+     - The micro-rotation count is swept with the word width, and this case
+       is measured. Should it miss 3,000 cycles, a fetch starts only when its
+       predicted match start lies within a window counted in cycles.
+     - ``latency_pair`` (large build, reads of 400 and 100 cycles, write
+       back-pressure)
+   * - DR16
+     - A record write's AW is accepted and beat 0 waits for WREADY when the
+       safe state begins. A rule of "no handshake begins" leaves WLAST unsent,
+       so no B returns, the interconnect stalls other managers' writes and the
+       engine reset waits forever.
+     - high
+     - In the safe state no new AR or AW is presented. A valid already high
+       stays until accepted, every accepted AW sends all its W beats, and R
+       and B stay ready.
+     - ``safe_entry_write`` and ``safe_entry_read`` (safe state at each cycle
+       of a back-pressured record write and of a held AR, then an engine reset
+       and one record per job), with the testbench's bus protocol assertions
+   * - DR17
+     - A target that holds ARREADY or AWREADY low for good leaves nothing
+       outstanding, so an age count kept on outstanding transactions never
+       runs. Every ring stalls until a stage watchdog fires, which also stops
+       the own alive counter, so the safety manager sees an engine hang
+       instead of a bus fault.
+     - medium
+     - Each read is aged from its ARVALID to its last R beat, and each write
+       from its AWVALID or first WVALID to its B.
+     - ``bus_timeout`` (held read response, held write response, ARREADY,
+       AWREADY and WREADY low in turn, own counter running)
+   * - DR18
+     - Choosing the smallest width with zero offset misses on three tuning
+       seeds favours a lucky pass: a width that averages 0.3 misses per run
+       passes three seeds with probability 0.41 and then misses a held-out
+       seed with probability 0.45.
+     - medium
+     - The smallest width and micro-rotation count whose worst offset error
+       on the tuning seeds stays under 0.025 grid step, half the target.
+     - ``accuracy`` at held-out seeds 4 and 5 of both builds, run once after
+       the widths were fixed
