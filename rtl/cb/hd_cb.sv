@@ -13,7 +13,7 @@ module hd_cb
 
     // load sequencing
     input logic load_req_valid_i,
-    input logic [1:0] load_req_bank_i,
+    input logic [BankW-1:0] load_req_bank_i,
     output logic load_req_ready_o,
     input logic land_valid_i,
     input hd_land_t land_i,
@@ -24,13 +24,13 @@ module hd_cb
 
     // ownership
     input logic use_inc_i,
-    input logic [1:0] use_inc_bank_i,
+    input logic [BankW-1:0] use_inc_bank_i,
     input logic use_dec_i,
-    input logic [1:0] use_dec_bank_i,
+    input logic [BankW-1:0] use_dec_bank_i,
 
     // read port, data CbReadLatency cycles after the request
     input logic rd_en_i,
-    input logic [1:0] rd_bank_i,
+    input logic [BankW-1:0] rd_bank_i,
     input logic [BankAddrW-1:0] rd_addr_i,
     output logic [Cfg.AxiDataW-1:0] rd_data_o,
     output logic rd_uncorr_o,
@@ -238,8 +238,8 @@ module hd_cb
       fault_o.ecc_corr   <= word_corr;
       fault_o.ecc_uncorr <= word_uncorr;
       if (word_corr || word_uncorr) begin
-        fault_o.ecc_bank <= 2'(word_bank);
-        fault_o.ecc_addr <= 9'(word_addr);
+        fault_o.ecc_bank <= BankW'(word_bank);
+        fault_o.ecc_addr <= EccAddrW'(word_addr);
       end
     end
   end
