@@ -118,6 +118,7 @@ module hd_fv_jobs
       .st_admit_o       (),
       // inputs held idle, where inputs added to hd_jobs are tied off as well
       .apb_req_i        ('0),
+      .cb_idle_i        (1'b1),
       .load_req_ready_i (1'b0),
       .st_pending_i     (1'b0),
       .st_busy_i        (1'b0),

@@ -35,6 +35,9 @@ module hd_cb
     output logic [Cfg.AxiDataW-1:0] rd_data_o,
     output logic rd_uncorr_o,
 
+    // no read requested, in the decoders or waiting for its report
+    output logic idle_o,
+
     output hd_cb_fault_t fault_o
 );
 
@@ -103,9 +106,7 @@ module hd_cb
       queued_q <= '0;
     end else if (clear_i) begin
       for (int b = 0; b < Cfg.NumBanks; b++) begin
-        if ((state_q[b] == BankLoading) || (ecc_kill && (32'(word_bank) == b))) begin
-          state_q[b] <= BankInvalid;
-        end
+        if (state_q[b] == BankLoading) state_q[b] <= BankInvalid;
       end
       queued_q <= '0;
     end else begin
@@ -244,6 +245,11 @@ module hd_cb
     end
   end
 
+  // The request of this cycle counts as busy, because the engine clear follows
+  // the first idle cycle by one and would drop a read taken in between. A read
+  // requested in the clear cycle itself belongs to a dropped job and is not taken.
+  assign idle_o = !rd_en_i && (rd_valid_q == '0) && !fault_o.ecc_corr && !fault_o.ecc_uncorr;
+
 `ifndef SYNTHESIS
   for (genvar b = 0; b < Cfg.NumBanks; b++) begin : g_assert
     a_use_no_underflow :
@@ -282,6 +288,18 @@ module hd_cb
       word_uncorr && (32'(word_bank) == b) && (state_q[b] == BankValid)
       |=> state_q[b] == BankInvalid);
   end
+
+  a_read_reported :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_en_i && !clear_i |-> ##LocStages word_valid);
+
+  a_event_reported :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    word_corr || word_uncorr |=> fault_o.ecc_corr || fault_o.ecc_uncorr);
+
+  a_clear_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    clear_i |-> (rd_valid_q == '0) && !fault_o.ecc_corr && !fault_o.ecc_uncorr);
 
   a_lanes_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lane_valid == {Lanes{word_valid}});

@@ -24,6 +24,7 @@ module hd_jobs
     output logic drain_o,
     input  logic axi_idle_i,
     input  logic e2e_idle_i,
+    input  logic cb_idle_i,
 
     // stream settings and status
     output hd_stream_cfg_t [NumStreams-1:0] stream_cfg_o,
@@ -185,6 +186,7 @@ module hd_jobs
       .drain_o         (drain),
       .axi_idle_i      (axi_idle_i),
       .e2e_idle_i      (e2e_idle_i),
+      .cb_idle_i       (cb_idle_i),
       .stream_cfg_o    (stream_cfg_o),
       .stream_resync_o (stream_resync_o),
       .skip_limit_o    (skip_limit_o),

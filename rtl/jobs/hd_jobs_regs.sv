@@ -28,6 +28,7 @@ module hd_jobs_regs
     output logic drain_o,
     input  logic axi_idle_i,
     input  logic e2e_idle_i,
+    input  logic cb_idle_i,
 
     // streams
     output hd_stream_cfg_t [NumStreams-1:0] stream_cfg_o,
@@ -394,10 +395,10 @@ module hd_jobs_regs
         EngIdle: begin
           if (local_write && (acc_addr_q == RegCtrl) && wdata[1]) eng_q <= EngDrain;
         end
-        // the checker's pipeline empties after the bus, so that the faults of the
-        // last beats are raised before the clear
+        // the checker's pipeline and the codebook decoders empty after the bus, so
+        // that the faults of the last beats and reads are raised before the clear
         EngDrain: begin
-          if (axi_idle_i && e2e_idle_i) begin
+          if (axi_idle_i && e2e_idle_i && cb_idle_i) begin
             eng_q   <= EngClear;
             clear_q <= 1'b1;
           end
@@ -603,7 +604,7 @@ module hd_jobs_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
       clear_o
   ) |-> $past(
-      axi_idle_i && e2e_idle_i
+      axi_idle_i && e2e_idle_i && cb_idle_i
   ) && drain_o);
 
   a_stable_request :

@@ -67,6 +67,7 @@ module hd_doa
   logic drain;
   logic axi_idle;
   logic e2e_idle;
+  logic cb_idle;
   logic rd_cmd_valid;
   logic rd_cmd_ready;
   hd_rd_cmd_t rd_cmd;
@@ -198,6 +199,7 @@ module hd_doa
       .drain_o          (drain),
       .axi_idle_i       (axi_idle),
       .e2e_idle_i       (e2e_idle),
+      .cb_idle_i        (cb_idle),
       .stream_cfg_o     (stream_cfg),
       .stream_resync_o  (stream_resync),
       .skip_limit_o     (skip_limit),
@@ -421,6 +423,7 @@ module hd_doa
       .rd_addr_i       (cb_rd_addr),
       .rd_data_o       (cb_rd_data),
       .rd_uncorr_o     (cb_rd_uncorr),
+      .idle_o          (cb_idle),
       .fault_o         (cb_fault)
   );
 

@@ -38,6 +38,7 @@ module tb_cb;
   logic [BankAddrW-1:0] rd_addr = '0;
   word_t rd_data;
   logic rd_uncorr;
+  logic idle;
   hd_cb_fault_t fault;
 
   always #5 clk = !clk;
@@ -67,6 +68,7 @@ module tb_cb;
       .rd_addr_i       (rd_addr),
       .rd_data_o       (rd_data),
       .rd_uncorr_o     (rd_uncorr),
+      .idle_o          (idle),
       .fault_o         (fault)
   );
 
@@ -103,6 +105,8 @@ module tb_cb;
   int load_fails = 0;
   int corr_pulses = 0;
   int uncorr_pulses = 0;
+  int taken_corr = 0;
+  int taken_uncorr = 0;
   word_t model_mem[Cfg.NumBanks][BankWords];
   ram_word_t model_flips[Cfg.NumBanks][BankWords];
 
@@ -235,6 +239,18 @@ module tb_cb;
     end
     corr_pulses += int'(fault.ecc_corr);
     uncorr_pulses += int'(fault.ecc_uncorr);
+
+    // idle while no read is requested, decoded or waiting for its pulse
+    if (rst_n) begin
+      logic idle_expected;
+      idle_expected = !rd_en && !fault.ecc_corr && !fault.ecc_uncorr;
+      for (int s = 0; s < Latency; s++) if (pipe[s].valid) idle_expected = 1'b0;
+      if (idle !== idle_expected) begin
+        $error("idle %b, expected %b", idle, idle_expected);
+        errors++;
+      end
+    end
+
     last_read = pipe[Latency-1];
     if (pipe[Latency-1].valid) begin
       for (int e = 0; e < Lanes; e++) begin
@@ -258,7 +274,11 @@ module tb_cb;
     end
     for (int s = Latency - 1; s > 0; s--) pipe[s] = pipe[s-1];
     pipe[0].valid = 1'b0;
-    if (rd_en && !clear) pipe[0] = expect_read(int'(rd_bank), int'(rd_addr));
+    if (rd_en && !clear) begin
+      pipe[0] = expect_read(int'(rd_bank), int'(rd_addr));
+      taken_corr += int'(pipe[0].corr);
+      taken_uncorr += int'(pipe[0].uncorr);
+    end
     if (clear) begin
       for (int s = 0; s < Latency; s++) pipe[s].valid = 1'b0;
     end
@@ -384,6 +404,32 @@ module tb_cb;
     end
     rd_en = 1'b0;
     drain();
+  endtask
+
+  // engine clear as hd_jobs raises it, in the cycle after the first idle one
+  task automatic engine_clear(int bank_killed);
+    do begin
+      @(negedge clk);
+      #1;
+    end while (!idle);
+    @(negedge clk);
+    clear = 1'b1;
+    #1;
+    if (bank_killed >= 0) expect_state(bank_killed, BankInvalid, "uncorrectable read before the clear");
+    @(negedge clk);
+    clear = 1'b0;
+  endtask
+
+  // reads of the listed words with gaps of up to max_gap cycles
+  task automatic read_list(int bank, int addrs[$], int max_gap);
+    foreach (addrs[n]) begin
+      rd_en   = 1'b1;
+      rd_bank = 2'(bank);
+      rd_addr = BankAddrW'(addrs[n]);
+      @(negedge clk);
+      rd_en = 1'b0;
+      if (max_gap > 0) repeat ($urandom_range(max_gap)) @(negedge clk);
+    end
   endtask
 
   function automatic ram_word_t lane_mask(int lane);
@@ -698,6 +744,83 @@ module tb_cb;
       send_verdict(StreamCodebook, 0, E2eOk);
       expect_state(0, BankValid, "queued load after a double flip");
       read_bank(0);
+    end
+    repeat (5) @(negedge clk);
+
+    // An engine clear requested while words with flips are read waits for them,
+    // so every taken read is counted and the double flip kills its bank first.
+    begin
+      int addrs[$];
+      int corr_before;
+      int uncorr_before;
+      int taken_corr_before;
+      int taken_uncorr_before;
+      int single_a;
+      int single_b;
+      int double_addr;
+      corr_before = corr_pulses;
+      uncorr_before = uncorr_pulses;
+      taken_corr_before = taken_corr;
+      taken_uncorr_before = taken_uncorr;
+      single_a = 5;
+      double_addr = 6;
+      single_b = 7;
+      flip(1, single_a, lane_bit(0, $urandom_range(CodeW - 1)));
+      flip(1, double_addr, lane_bit(Lanes - 1, 0));
+      flip(1, double_addr, lane_bit(Lanes - 1, LaneW));
+      flip(1, single_b, lane_bit(Lanes / 2, $urandom_range(CodeW - 1)));
+      for (int w = 0; w < 24; w++) addrs.push_back(8 + w);
+      addrs.push_back(single_a);
+      addrs.push_back(double_addr);
+      addrs.push_back(single_b);
+      expect_state(1, BankValid, "before the drain");
+      fork
+        read_list(1, addrs, 0);
+        begin
+          repeat (4) @(negedge clk);
+          engine_clear(1);
+        end
+      join
+      drain();
+      if (taken_corr - taken_corr_before != 2 || taken_uncorr - taken_uncorr_before != 1) begin
+        $error("drain reads: %0d corrected and %0d uncorrectable taken, expected 2 and 1",
+               taken_corr - taken_corr_before, taken_uncorr - taken_uncorr_before);
+        errors++;
+      end
+      if (corr_pulses - corr_before != 2 || uncorr_pulses - uncorr_before != 1) begin
+        $error("drain reads: %0d corrected and %0d uncorrectable pulses, expected 2 and 1",
+               corr_pulses - corr_before, uncorr_pulses - uncorr_before);
+        errors++;
+      end
+      expect_state(1, BankInvalid, "double flip read in the drain");
+
+      // clears among reads with random gaps, some in the clear cycle itself
+      addrs.delete();
+      for (int w = 0; w < BankWords; w += 5) flip(0, w, lane_bit($urandom_range(Lanes - 1),
+                                                                $urandom_range(CodeW - 1)));
+      for (int n = 0; n < 200; n++) addrs.push_back($urandom_range(BankWords - 1));
+      corr_before = corr_pulses;
+      taken_corr_before = taken_corr;
+      fork
+        read_list(0, addrs, 6);
+        for (int n = 0; n < 4; n++) begin
+          repeat ($urandom_range(100, 20)) @(negedge clk);
+          engine_clear(-1);
+        end
+      join
+      drain();
+      if (corr_pulses - corr_before != taken_corr - taken_corr_before) begin
+        $error("clears among reads: %0d corrected pulses for %0d corrected reads taken",
+               corr_pulses - corr_before, taken_corr - taken_corr_before);
+        errors++;
+      end
+      expect_state(0, BankValid, "single flips across clears");
+      unflip_bank(0);
+      request_load(1, 0);
+      land_bank(1, 1);
+      send_verdict(StreamCodebook, 1, E2eOk);
+      expect_state(1, BankValid, "reload after the drain");
+      read_bank(1);
     end
     repeat (5) @(negedge clk);
 

@@ -102,6 +102,7 @@ module tb;
     .drain_o          (drain),
     .axi_idle_i       (axi_idle),
     .e2e_idle_i       (1'b1),
+    .cb_idle_i        (1'b1),
     .stream_cfg_o     (stream_cfg),
     .stream_resync_o  (stream_resync),
     .skip_limit_o     (skip_limit),
