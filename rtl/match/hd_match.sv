@@ -688,6 +688,26 @@ module hd_match
       qh_last_i
   ));
 
+  a_qh_payload_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    !clear_i && qh_valid_i && !qh_ready_o |=> $stable(
+      qh_job_i
+  ) && $stable(
+      qh_row_i
+  ) && $stable(
+      qh_row_valid_i
+  ));
+
+  a_score_job_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    !clear_i && score_valid_o && !score_ready_i |=> $stable(
+      score_job_o
+  ));
+
+  a_token_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    issue_fire && !started_q |-> token_ready);
+
   a_score_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     !clear_i && score_valid_o && !score_ready_i |=> score_valid_o && $stable(
@@ -725,25 +745,50 @@ module hd_match
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     (release_half & ~spent_q) == '0);
 
-  // banks of the filled halves in fill order, kept apart from half_job_q for the read check
+  // bank, fault and read count of the filled halves in fill order, kept apart from
+  // half_job_q for the read checks
+  localparam int unsigned ReadCountW = CwIdxW + WordIdxW + 2;
+
   logic [3:0][BankW-1:0] fill_bank_q;
+  logic [3:0] fill_poisoned_q;
+  logic [3:0][ReadCountW-1:0] fill_reads_q;
   logic [1:0] fill_bank_wr_q;
   logic [1:0] fill_bank_rd_q;
+  logic [ReadCountW-1:0] job_reads_q;
+  int unsigned fill_words;
+
+  // words per codeword for the job's N, rounded up and kept within one to WordsPerCw
+  always_comb begin
+    fill_words = (int'(qh_job_i.num_ch) + Elems - 1) / Elems;
+    if (fill_words < 1) fill_words = 1;
+    if (fill_words > WordsPerCw) fill_words = WordsPerCw;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_bank_q    <= '0;
-      fill_bank_wr_q <= '0;
-      fill_bank_rd_q <= '0;
+      fill_bank_q     <= '0;
+      fill_poisoned_q <= '0;
+      fill_reads_q    <= '0;
+      fill_bank_wr_q  <= '0;
+      fill_bank_rd_q  <= '0;
+      job_reads_q     <= '0;
     end else if (clear_i) begin
       fill_bank_wr_q <= '0;
       fill_bank_rd_q <= '0;
+      job_reads_q    <= '0;
     end else begin
       if (fill_fire && qh_last_i) begin
         fill_bank_q[fill_bank_wr_q] <= qh_job_i.bank;
+        fill_poisoned_q[fill_bank_wr_q] <= qh_job_i.fault != FaultNone;
+        fill_reads_q[fill_bank_wr_q] <= ReadCountW'(int'(qh_job_i.cw_count) * fill_words);
         fill_bank_wr_q <= fill_bank_wr_q + 1'b1;
       end
-      if (issue_fire && issue_job_last) fill_bank_rd_q <= fill_bank_rd_q + 1'b1;
+      if (issue_fire && issue_job_last) begin
+        fill_bank_rd_q <= fill_bank_rd_q + 1'b1;
+        job_reads_q <= '0;
+      end else if (cb_rd_en_o) begin
+        job_reads_q <= job_reads_q + 1'b1;
+      end
     end
   end
 
@@ -751,6 +796,17 @@ module hd_match
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     cb_rd_en_o |-> (fill_bank_wr_q != fill_bank_rd_q) &&
       (cb_rd_bank_o == fill_bank_q[fill_bank_rd_q]));
+
+  a_no_read_poisoned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    cb_rd_en_o |-> !fill_poisoned_q[fill_bank_rd_q]);
+
+  // an uncorrectable word does not cut the pass short
+  a_reads_every_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    issue_fire && issue_job_last |->
+      job_reads_q + ReadCountW'(cb_rd_en_o) ==
+        (fill_poisoned_q[fill_bank_rd_q] ? '0 : fill_reads_q[fill_bank_rd_q]));
 
   a_tokens_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) token_count <= ($clog2(

@@ -156,6 +156,7 @@ def main():
         plan.append((channels, rows_max, full, job % build["banks"], FAULT_NONE, 1, -1, 0))
     plan.append((channels, rows_max, full, 1, FAULT_NONE, 1, 37, 1))
     plan.append((channels, rows_max, 1, 0, FAULT_SNAP_CRC, 1, -1, 1))
+    plan.append((channels, rows_max, full, 1, FAULT_SNAP_CRC, 1, -1, 1))
     plan.append((channels - 3, rows_max - 1, 40, 0, FAULT_NONE, 1, -1, 1))
     plan.append((elems, 2, 17, 1, FAULT_NONE, 0, -1, 1))
     plan.append((elems - 1, 1, 3, 0, FAULT_NONE, 1, -1, 1))

@@ -210,6 +210,38 @@ module tb_match;
     cb_rd_uncorr <= rd_en_q[LastDelay] && rd_uncorr_q[LastDelay];
   end
 
+  // Every codeword a job names is read once, in order and from its bank, also after an
+  // uncorrectable word, and a job that arrives poisoned reads none.
+  int unsigned read_jobs[$];
+  int unsigned read_word = 0;
+  bit read_check = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && read_check && cb_rd_en) begin
+      if (read_jobs.size() == 0) begin
+        $error("codebook read with every job read in full");
+        errors++;
+      end else begin
+        job_case job;
+        int unsigned words;
+        int unsigned addr;
+        job = jobs[read_jobs[0]];
+        words = (job.num_ch + Cfg.MatchElems - 1) / Cfg.MatchElems;
+        addr = (read_word / words) * WordsPerCw + read_word % words;
+        if (int'(cb_rd_bank) != job.bank || int'(cb_rd_addr) != addr) begin
+          $error("job %0d read %0d: bank %0d word %0d, expected bank %0d word %0d", job.tag,
+                 read_word, cb_rd_bank, cb_rd_addr, job.bank, addr);
+          errors++;
+        end
+        read_word++;
+        if (read_word == job.reads()) begin
+          void'(read_jobs.pop_front());
+          read_word = 0;
+        end
+      end
+    end
+  end
+
   // Q^H rows, sent ahead of the engine as the ping-pong buffer allows
   task automatic send_rows(job_case job);
     for (int r = 0; r < job.beats; r++) begin
@@ -328,6 +360,8 @@ module tb_match;
     repeat (2) @(negedge clk);
 
     foreach (jobs[n]) if (jobs[n].phase == 0) phase_reads += jobs[n].reads();
+    foreach (jobs[n]) if (jobs[n].reads() > 0) read_jobs.push_back(n);
+    read_check = 1'b1;
 
     foreach (jobs[n]) begin
       current_phase = jobs[n].phase;
@@ -337,6 +371,12 @@ module tb_match;
 
     while (jobs_done < jobs.size()) @(negedge clk);
     repeat (30) @(negedge clk);
+    read_check = 1'b0;
+    if (read_jobs.size() != 0 || read_count != reads_before) begin
+      $error("%0d reads for %0d codebook words named, %0d jobs not read in full", read_count,
+             reads_before, read_jobs.size());
+      errors++;
+    end
 
     if (credits != jobs.size()) begin
       $error("%0d credits returned for %0d jobs", credits, jobs.size());
