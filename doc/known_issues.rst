@@ -176,11 +176,6 @@ Weaknesses
      - A RING_SIZE write is refused while a granted descriptor read of the
        ring is outstanding, which RING_STATUS shows only once the descriptor
        lands, so the host learns of it from the refusal.
-   * - Engine reset and ECC
-     - Codebook reads still in the decoder stages of hd_cb at the engine
-       clear are dropped, so ECC_CORR, ECC_UNCORR and ECC_LAST can miss up to
-       three reads, and an uncorrectable word among them leaves its bank
-       VALID until the next read finds it. Found by reading, not by a test.
    * - DESC_BASE write
      - A descriptor prefetch granted in the cycle in which a DESC_BASE write
        completes still reads from the old base. Found by reading, not by a

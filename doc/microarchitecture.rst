@@ -12,8 +12,9 @@ Common rules
 Every unit runs on ``clk_i`` with the synchronized active-low reset ``rst_ni``.
 ``clear_i`` is the engine clear, a one-cycle synchronous pulse from hd_jobs at
 the end of an engine reset. hd_jobs raises it once hd_axi has no transaction
-open and the checker of hd_e2e holds no beat, landing word, verdict or fault
-report, so that every fault of the drained beats is raised first. It returns
+open, the checker of hd_e2e holds no beat, landing word, verdict or fault
+report, and hd_cb has no codebook read in its decoders or waiting for its ECC
+report, so that every fault of the drained beats and reads is raised first. It returns
 all pipeline, stream and ring-position state to its reset value. Configuration registers, calibration coefficients,
 codebook contents and VALID bank states survive it.
 
@@ -137,6 +138,25 @@ aligned with the data. The ECC fault pulse with its bank and word address,
 and the bank turning INVALID, follow one cycle later. A large bank is two rows
 of ``fakeram7_256x256`` and ``fakeram_256x64`` macros, a small bank one
 ``fakeram_256x128`` and one ``fakeram7_256x32`` (``syn/macros.rst``).
+
+hd_match goes on reading codewords during an engine-reset drain. hd_cb
+drives ``idle_o`` high while no read is requested in the current cycle, none
+is in the RAM or decoder stages and no ECC pulse is pending, and hd_jobs
+raises the clear only in the cycle after one in which ``idle_o``,
+``axi_idle_i`` and ``e2e_idle_i`` are all high. Every read taken before the
+clear is therefore counted, and an uncorrectable word has made its bank
+INVALID before the clear. The request input counts towards ``idle_o``
+combinationally, because a read taken in the deciding cycle would otherwise
+still be in the decoders at the clear. A read requested in the clear cycle
+itself belongs to a job that the clear drops, and it is not taken.
+
+hd_match reads no codeword for a job whose ``fault`` is set when its last
+Q^H row fills a buffer half, or whose ``cw_count`` is zero. Every other job
+reads each of its ``cw_count`` codewords once, in order, whatever its reads
+return. An uncorrectable word sets ``FaultEccUncorr`` on the job's token
+(unless it already carries a fault) but does not shorten the pass, so every
+word the job names is read and counted. Assertions in hd_match check both
+rules against the job's fault, codeword count and N as they were at the fill.
 
 Datapath streams
 ----------------
