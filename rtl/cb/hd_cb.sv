@@ -13,7 +13,7 @@ module hd_cb
 
     // load sequencing
     input logic load_req_valid_i,
-    input logic [1:0] load_req_bank_i,
+    input logic [BankW-1:0] load_req_bank_i,
     output logic load_req_ready_o,
     input logic land_valid_i,
     input hd_land_t land_i,
@@ -24,16 +24,19 @@ module hd_cb
 
     // ownership
     input logic use_inc_i,
-    input logic [1:0] use_inc_bank_i,
+    input logic [BankW-1:0] use_inc_bank_i,
     input logic use_dec_i,
-    input logic [1:0] use_dec_bank_i,
+    input logic [BankW-1:0] use_dec_bank_i,
 
     // read port, data CbReadLatency cycles after the request
     input logic rd_en_i,
-    input logic [1:0] rd_bank_i,
+    input logic [BankW-1:0] rd_bank_i,
     input logic [BankAddrW-1:0] rd_addr_i,
     output logic [Cfg.AxiDataW-1:0] rd_data_o,
     output logic rd_uncorr_o,
+
+    // no read requested, in the decoders or waiting for its report
+    output logic idle_o,
 
     output hd_cb_fault_t fault_o
 );
@@ -103,9 +106,7 @@ module hd_cb
       queued_q <= '0;
     end else if (clear_i) begin
       for (int b = 0; b < Cfg.NumBanks; b++) begin
-        if ((state_q[b] == BankLoading) || (ecc_kill && (32'(word_bank) == b))) begin
-          state_q[b] <= BankInvalid;
-        end
+        if (state_q[b] == BankLoading) state_q[b] <= BankInvalid;
       end
       queued_q <= '0;
     end else begin
@@ -238,11 +239,16 @@ module hd_cb
       fault_o.ecc_corr   <= word_corr;
       fault_o.ecc_uncorr <= word_uncorr;
       if (word_corr || word_uncorr) begin
-        fault_o.ecc_bank <= 2'(word_bank);
-        fault_o.ecc_addr <= 9'(word_addr);
+        fault_o.ecc_bank <= BankW'(word_bank);
+        fault_o.ecc_addr <= EccAddrW'(word_addr);
       end
     end
   end
+
+  // The request of this cycle counts as busy, because the engine clear follows
+  // the first idle cycle by one and would drop a read taken in between. A read
+  // requested in the clear cycle itself belongs to a dropped job and is not taken.
+  assign idle_o = !rd_en_i && (rd_valid_q == '0) && !fault_o.ecc_corr && !fault_o.ecc_uncorr;
 
 `ifndef SYNTHESIS
   for (genvar b = 0; b < Cfg.NumBanks; b++) begin : g_assert
@@ -282,6 +288,18 @@ module hd_cb
       word_uncorr && (32'(word_bank) == b) && (state_q[b] == BankValid)
       |=> state_q[b] == BankInvalid);
   end
+
+  a_read_reported :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_en_i && !clear_i |-> ##LocStages word_valid);
+
+  a_event_reported :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    word_corr || word_uncorr |=> fault_o.ecc_corr || fault_o.ecc_uncorr);
+
+  a_clear_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    clear_i |-> (rd_valid_q == '0) && !fault_o.ecc_corr && !fault_o.ecc_uncorr);
 
   a_lanes_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lane_valid == {Lanes{word_valid}});
