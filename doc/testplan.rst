@@ -454,11 +454,15 @@ ctrl_engreset        An engine reset with ring 3 stopped by a write error, rings
                      and STOPPED are cleared. PRIORITY, RING_SIZE, REC_COUNTER,
                      PROG_ERROR, FAULT_STATUS, ECC_CORR and every other setting are
                      kept
-ctrl_watchdog        At WATCHDOG 600, a job whose reads are answered after 30,000    V not run,    V not run,
-                     cycles raises the stage watchdog source and SAFE_STATUS[1].     S not run     S not run
-                     Once cleared, the source does not fire again in the same hang,
-                     and no own alive strobe comes in 2,000 cycles. The job
-                     finishes when the reads are answered
+ctrl_watchdog        At WATCHDOG 600, a job whose descriptor is read at the usual    V pass,       V not run,
+                     latency and whose snapshot read is answered after 30,000        S pass        S pass
+                     cycles raises the stage watchdog source and SAFE_STATUS[1],
+                     with the snapshot read issued and still outstanding at the
+                     trip. Once cleared, the source does not fire again in the same
+                     hang, and no own alive strobe comes in 2,000 cycles. The job
+                     finishes when the read is answered. The same again with the
+                     descriptor read held, where no snapshot read is issued before
+                     the trip
 ctrl_watchdog_write  As ``ctrl_watchdog``, with AWREADY held low so that the job's   V not run,    V not run,
                      record write waits                                              S not run     S not run
 ctrl_st_admit        With CREDIT 1, a checked descriptor on every ring and a         V not run,    V not run,

@@ -1150,12 +1150,33 @@ task automatic test_ctrl_timer();
   reg_check(RegProgError, 32'h0, 32'h7F, "PROG_ERROR after the timer checks");
 endtask
 
-// stage watchdog on a snapshot read or a record write that the bus holds
-task automatic watchdog_hang(bit on_write);
-  string what = on_write ? "record write held" : "snapshot read held";
+// stage watchdog on a read or a record write that the bus holds
+typedef enum int {
+  HoldSnapshot,
+  HoldDescriptor,
+  HoldWrite
+} hold_e;
+
+// the descriptor read of ring 1 is answered at the usual latency and every later read is held
+task automatic hold_after_descriptor(int unsigned slots_before);
+  while (desc_slots_read[1] == slots_before) @(posedge clk);
+  @(negedge clk);
+  mem.latency_min = 30_000;
+  mem.latency_max = 30_000;
+endtask
+
+task automatic watchdog_hang(hold_e hold);
+  string what;
   logic [31:0] data;
   longint unsigned start;
+  longint unsigned snapshot_key;
   int held;
+  int unsigned slots_before;
+  case (hold)
+    HoldSnapshot: what = "snapshot read held";
+    HoldDescriptor: what = "descriptor read held";
+    default: what = "record write held";
+  endcase
   release_watch = 1;
   bring_up(1, 4);
   consumer_run = 1;
@@ -1165,13 +1186,26 @@ task automatic watchdog_hang(bit on_write);
   wait_records(200_000);
   clear_faults();
 
-  if (on_write) begin
-    mem.aw_ready_percent = 0;
-  end else begin
-    mem.latency_min = 30_000;
-    mem.latency_max = 30_000;
-  end
-  submit_scene(1);
+  snapshot_key = snap_addr(1, desc_prod[1]) & ~64'h1FFF;
+  snap_first_ar.delete(snapshot_key);
+  slots_before = desc_slots_read[1];
+  case (hold)
+    HoldSnapshot: begin
+      fork
+        hold_after_descriptor(slots_before);
+        submit_scene(1);
+      join
+    end
+    HoldDescriptor: begin
+      mem.latency_min = 30_000;
+      mem.latency_max = 30_000;
+      submit_scene(1);
+    end
+    default: begin
+      mem.aw_ready_percent = 0;
+      submit_scene(1);
+    end
+  endcase
   start = cycle;
   forever begin
     reg_read(RegFaultStatus, data);
@@ -1183,6 +1217,18 @@ task automatic watchdog_hang(bit on_write);
     repeat (20) @(posedge clk);
   end
   reg_check(RegSafeStatus, 32'h2, 32'h2, {what, ": SAFE_STATUS own counter held"});
+
+  // the read that hangs is the one the case names
+  if (hold != HoldWrite && mem.reads_outstanding == 0) fail({what, ": no read outstanding at the trip"});
+  if (hold == HoldSnapshot && !snap_first_ar.exists(snapshot_key)) begin
+    fail({what, ": the job's snapshot read was never issued"});
+  end
+  if (hold == HoldDescriptor && snap_first_ar.exists(snapshot_key)) begin
+    fail({what, ": the job read its snapshot before the descriptor landed"});
+  end
+  if (hold == HoldDescriptor && desc_slots_read[1] != slots_before + 1) begin
+    fail($sformatf("%s: %0d descriptor slots read", what, desc_slots_read[1] - slots_before));
+  end
 
   // the own counter stands still and the source fires once per hang
   repeat (50) @(posedge clk);
@@ -1206,11 +1252,12 @@ task automatic watchdog_hang(bit on_write);
 endtask
 
 task automatic test_ctrl_watchdog();
-  watchdog_hang(1'b0);
+  watchdog_hang(HoldSnapshot);
+  watchdog_hang(HoldDescriptor);
 endtask
 
 task automatic test_ctrl_watchdog_write();
-  watchdog_hang(1'b1);
+  watchdog_hang(HoldWrite);
 endtask
 
 // a pending self-test goes before every ring and ignores ring poisoning
