@@ -403,9 +403,9 @@ ctrl_safety          A disabled source of class 2 sets its ALIVE_STATUS bit and 
                      clear. Clears of FAULT_STATUS and IRQ_STATUS.error against an
                      alive stall swept across the write. The own alive counter
                      steps throughout
-ctrl_alive           On sources 0 and 3: an expiry WIN_MAX + 1 cycles after the      V not run,    V not run,
-                     last strobe, timed on the fault pair against a stall, also      S not run     S not run
-                     with WIN_MAX widened during the interval, strobes exactly at
+ctrl_alive           On every source: an expiry WIN_MAX + 1 cycles after the last    V pass,       V not run,
+                     strobe, timed on the fault pair against a stall, also with      S pass        S pass
+                     WIN_MAX widened during the interval, strobes exactly at
                      WIN_MIN with the count wrapping in steps of 3, an early repeat
                      (stall and early), an early jump, and a first strobe after
                      enable that arms without a check. A disabled source never

@@ -548,7 +548,7 @@ task automatic test_ctrl_alive();
   quiet_block();
   own_watch = 1;
 
-  for (int s = 0; s < 4; s += 3) begin
+  for (int s = 0; s < 4; s++) begin
     string what = $sformatf("source %0d", s);
     alive_open(s, 1, 0, 32'hFF_FFFF);
     pair_delay(s, stall_delay);
