@@ -430,14 +430,19 @@ ctrl_rings           With admission off, no descriptor is read at DESC_PROD 0, o
                      entries is neither admitted nor written until the host
                      consumes. REC_COUNTER and RING_STATUS at the end, and CPL_PROD
                      never passes a record that is not written with OKAY
-ctrl_retry           One write error at RETRY 1 is mended by a second write, and     V not run,    V not run,
-                     the ring runs on. Two errors at RETRY 1, one at RETRY 0 and     S not run     S not run
+ctrl_retry           One write error at RETRY 1 is mended by a second write, and     V pass,       V not run,
+                     the ring runs on. Two errors at RETRY 1, one at RETRY 0 and     S pass        S pass
                      four at RETRY 3 stop the ring: RING_STATUS.STOPPED, the record
                      retries and AXI write sources, CPL_PROD at the failed record,
                      RETRY + 1 writes of it, no later record and no write to the
-                     slot of a job behind it. After the recovery the ring is
-                     enabled and not stopped. Then ``rst_ni`` with writes open and
-                     reads outstanding, and recovery
+                     slot of a job behind it. The job right behind the failed
+                     record is published after the first failed write and, where
+                     retries remain, admitted while W is held, so that its record
+                     is ready while the ring is stopped. No AW to its slot starts
+                     after the last failed response, and it is written again after
+                     the recovery, which leaves the ring enabled and not stopped.
+                     Then ``rst_ni`` with writes open and reads outstanding, and
+                     recovery
 ctrl_credit          Snapshot fetch times against the last snapshot beat of earlier  V not run,    V not run,
                      jobs. At CREDIT 1 a fetch starts only after the last beat of    S not run     S not run
                      the job before, and a fetch delay of 3,000 cycles keeps at

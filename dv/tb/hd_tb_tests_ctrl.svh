@@ -741,15 +741,51 @@ task automatic test_ctrl_rings();
 endtask
 
 // record write retries against RETRY
+longint unsigned behind_addr = '1;
+longint unsigned behind_aw_starts[$];
+longint unsigned aw_valid_since = 0;
+bit aw_waiting = 0;
+int unsigned behind_held = 0;
+
+// the edge on which each AW to the watched slot first showed its valid
+always @(posedge clk) begin
+  if (!rst_n) begin
+    aw_waiting = 0;
+  end else if (axi_req.aw_valid) begin
+    if (!aw_waiting) aw_valid_since = edge_now();
+    aw_waiting = !axi_rsp.aw_ready;
+    if (axi_rsp.aw_ready && 64'(axi_req.aw.addr) == behind_addr) begin
+      behind_aw_starts.push_back(aw_valid_since);
+    end
+  end
+end
+
 task automatic stop_ring(int ring, int errors, string what);
   longint unsigned slot;
   logic [15:0] index = desc_prod[ring];
   int unsigned accepted;
+  int unsigned errors_before = write_errors_seen;
+  longint unsigned start = cycle;
+  longint unsigned stop_edge, recovery_edge;
+  logic [31:0] data;
   slot = record_slot(ring, index);
   record_writes.delete(slot);
   mem.write_errors[slot] = errors;
+  behind_addr = record_slot(ring, index + 16'd1);
+  behind_aw_starts.delete();
   submit_scene(ring);
+
+  // the job behind is published once the first write has failed, and W is held until it has
+  // been admitted, so that its record is assembled after the stop
+  while (write_errors_seen == errors_before && cycle - start < 200_000) @(posedge clk);
+  if (errors > 1) mem.w_ready_percent = 0;
   submit_scene(ring);
+  if (errors > 1) begin
+    wait_admitted(ring, index + 16'd1);
+    mem.w_ready_percent = 70;
+  end
+  while (write_errors_seen < errors_before + errors && cycle - start < 200_000) @(posedge clk);
+  stop_edge = edge_now();
   reg_poll(ring_reg(ring, OffRingStatus), 32'h3, 32'h2, 200_000, {what, ": ring stopped"});
   reg_check(RegFaultStatus, 32'(1 << FsRecRetry) | 32'(1 << FsAxiWrite),
             32'(1 << FsRecRetry) | 32'(1 << FsAxiWrite), {what, ": sources"});
@@ -766,9 +802,29 @@ task automatic stop_ring(int ring, int errors, string what);
   if (writes_to(record_slot(ring, desc_prod[ring] - 16'd1)) != 0) begin
     fail({what, ": write to the slot of a job behind the stop"});
   end
+
+  // the job right behind the failed record: never written while stopped, run again after recovery
+  foreach (behind_aw_starts[i]) begin
+    if (behind_aw_starts[i] > stop_edge) begin
+      fail($sformatf(
+           "%s: record of index %0d started %0d cycles after the ring stopped",
+           what,
+           index + 16'd1,
+           behind_aw_starts[i] - stop_edge
+           ));
+    end
+  end
+  reg_read(ring_reg(ring, OffDescCons), data);
+  if (behind_aw_starts.size() == 0 && 16'(data[15:0] - index) >= 16'd2) behind_held++;
+  else if (errors > 1) fail({what, ": the job behind was not admitted and held while stopped"});
+  recovery_edge = edge_now();
   recover_ring(ring);
   reg_check(ring_reg(ring, OffRingStatus), 32'h1, 32'h3, {what, ": ENABLE clears STOPPED"});
   wait_records(200_000);
+  if (behind_aw_starts.size() == 0 || behind_aw_starts[$] < recovery_edge) begin
+    fail($sformatf("%s: index %0d not written after the recovery", what, index + 16'd1));
+  end
+  behind_addr = '1;
   clear_faults();
 endtask
 
@@ -802,6 +858,7 @@ task automatic test_ctrl_retry();
   stop_ring(2, 1, "one error at RETRY 0");
   reg_write(RegRetry, 32'h3);
   stop_ring(3, 4, "four errors at RETRY 3");
+  $display("%0d of 3 jobs behind a stopped ring admitted and held until the recovery", behind_held);
   for (int r = 0; r < 4; r++) submit_scene(r);
   wait_records(200_000);
 
