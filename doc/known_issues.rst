@@ -29,6 +29,13 @@ Failing tests
        ring is outstanding.
    * - ``meet_ringsize-large``
      - As ``meet_ringsize-small``.
+   * - ``meet_watchdog-small``
+     - WATCHDOG lowered below the stall count of a held read trips the stage
+       one cycle late. ``irq_error_o`` rises three cycles after the write's
+       ``pready``, where the specification places the trip in the cycle of
+       ``pready`` and so gives two, as seen after a refused write.
+   * - ``meet_watchdog-large``
+     - As ``meet_watchdog-small``.
 
 Missed targets
 --------------

@@ -571,11 +571,13 @@ meet_skip_limit     The snapshot stream of ring 0 at gap window 4 with CRC      
                     of 3, the count is kept with no resync source until the next
                     header beat, which caps it and raises the resync source, and
                     that job commits
-meet_watchdog       A read held for 20,000 cycles raises nothing in 3,000 cycles    V pass,       V pass,
-                    at the reset WATCHDOG bound. WATCHDOG lowered to 1,000 sets     S not run     S not run
-                    the stage watchdog source and SAFE_STATUS[1] by the next read,
-                    and once cleared the source does not fire again in the same
-                    hang
+meet_watchdog       A read held for 20,000 cycles raises nothing in 3,000 cycles    V fail,       V not run,
+                    at the reset WATCHDOG bound. WATCHDOG lowered to 1,000 must     S fail        S fail
+                    trip the stage in the cycle of the write's ``pready``, so
+                    ``irq_error_o`` rises two cycles after it, as it does after a
+                    refused RING_SIZE write. The stage watchdog source and
+                    SAFE_STATUS[1] are then set, and once cleared the source does
+                    not fire again in the same hang
 meet_st_engreset    ST_EXP_SIG written during an engine reset. With the self-test   V pass,       V pass,
                     BUSY the write in the drain is refused (PROG_ERROR[5]), the     S not run     S not run
                     engine reset drops the self-test, and a write after it is

@@ -1052,20 +1052,61 @@ task automatic test_meet_skip_limit();
 endtask
 
 // WATCHDOG lowered below the stall count of a held stage
+longint unsigned irq_error_edge = 0;
+bit irq_error_watch = 0;
+
+always @(posedge clk) begin
+  if (rst_n && irq_error_watch && irq_error_edge == 0 && irq_error === 1'b1) begin
+    irq_error_edge = edge_now();
+  end
+end
+
+// cycles from the pready of a write to irq_error_o, or -1 when it stays low
+task automatic irq_after_write(longint unsigned start_edge, logic [11:0] addr, logic [31:0] data,
+                               bit expect_error, output longint signed delay);
+  int unsigned length;
+  if (irq_error !== 1'b0) fail($sformatf("irq_error_o high before the write to %03x", addr));
+  irq_error_edge  = 0;
+  irq_error_watch = 1;
+  meet_write_at(start_edge, addr, data, expect_error, length);
+  repeat (12) @(posedge clk);
+  irq_error_watch = 0;
+  delay = (irq_error_edge == 0) ? -1 : longint'(irq_error_edge) - longint'(start_edge + length);
+endtask
+
 task automatic test_meet_watchdog();
+  longint signed refused_delay, trip_delay;
   release_watch = 1;
   bring_up(1, 4);
   consumer_run = 1;
+  reg_write(RegIrqEnable, 32'h100);
   submit_scene(0);
   wait_records(200_000);
   clear_faults();
+
+  // a refused write raises its source in the cycle of its pready, for comparison
+  irq_after_write(edge_now() + 2, ring_reg(1, OffRingSize), 32'h4, 1'b1, refused_delay);
+  if (refused_delay != 2) begin
+    fail($sformatf("irq_error_o %0d cycles after the pready of a refused write, expected 2",
+                   refused_delay));
+  end
+  reg_write(RegProgError, 32'h7F);
+  clear_faults();
+  repeat (4) @(posedge clk);
+
   mem.latency_min = 20_000;
   mem.latency_max = 20_000;
   submit_scene(1);
   while (mem.reads_outstanding == 0) @(posedge clk);
   repeat (3000) @(posedge clk);
   reg_check(RegFaultStatus, 32'h0, 32'(1 << FsWatchdog), "no watchdog at the reset bound");
-  reg_write(RegWatchdog, 32'd1000);
+
+  // the trip falls in the cycle of the write's pready, so irq_error_o follows two cycles later
+  irq_after_write(edge_now() + 2, RegWatchdog, 32'd1000, 1'b0, trip_delay);
+  if (trip_delay != 2) begin
+    fail($sformatf("irq_error_o %0d cycles after the pready of the WATCHDOG write, expected 2",
+                   trip_delay));
+  end
   reg_check(RegFaultStatus, 32'(1 << FsWatchdog), 32'(1 << FsWatchdog),
             "watchdog in the read after the bound is lowered");
   reg_check(RegSafeStatus, 32'h2, 32'h2, "own counter held after the bound is lowered");
@@ -1077,6 +1118,7 @@ task automatic test_meet_watchdog();
   reg_write(RegWatchdog, 32'h1_0000);
   wait_records(200_000);
   check_rings_done();
+  reg_write(RegIrqEnable, 32'h0);
 endtask
 
 // self-test setup writes during an engine reset
