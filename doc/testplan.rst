@@ -495,14 +495,22 @@ issues.
 ==================  ==============================================================  ============  ============
 Test                Checks                                                          Small         Large
 ==================  ==============================================================  ============  ============
-meet_timer          Writes placed on the expiry cycle of the self-test timer and    V pass,       V pass,
-                    one or two cycles either side: ENABLE cleared, ST_INTERVAL, an  S not run     S not run
+meet_timer          Writes placed on the expiry cycle of the self-test timer and    V pass,       V not run,
+                    one or two cycles either side: ENABLE cleared, ST_INTERVAL, an  S pass        S pass
                     ST_OVERRUN clear, an ST_SHAPE write, CANCEL and TRIGGER.
                     PENDING, ST_OVERRUN, ST_SHAPE and PROG_ERROR[5] as the table
                     gives them, and the skip code of the admitted self-test (0x35
                     for the old shape, 0x31 for the new) shows which shape it
-                    took. The count runs on through an engine reset, which keeps a
-                    pending self-test
+                    took. CANCEL and TRIGGER again with ENABLE kept set, so that
+                    the timer runs on: CANCEL withdraws the pending self-test
+                    before the expiry, or the one that the expiry met after it,
+                    and TRIGGER gives one pending self-test and ST_OVERRUN 1 on
+                    every side. The next expiry then finds a pending self-test.
+                    The count runs on through an engine reset, which keeps a
+                    pending self-test. Two expiries inside an engine reset held by
+                    a 5,000-cycle codebook read make a self-test pending and add
+                    one to ST_OVERRUN, and the clear keeps the pending self-test,
+                    ST_OVERRUN, ST_INTERVAL and the timer's phase
 meet_rw1c           Clears swept against a new event on the same bit: IRQ_STATUS    V pass,       V pass,
                     done bit 0 against the completion of a held record write, and   S not run     S not run
                     FAULT_STATUS and ALIVE_STATUS against an alive stall. Every

@@ -207,6 +207,97 @@ task automatic timer_trigger();
   end
 endtask
 
+// CANCEL and TRIGGER written with ENABLE kept set, so that the timer runs on
+task automatic timer_cancel_running();
+  longint unsigned start_edge;
+  int unsigned first, second;
+  for (int offset = -1; offset <= 1; offset++) begin
+    string what = "CANCEL with ENABLE";
+    timer_idle();
+    reg_write(RegStCtrl, 32'h2);
+    timer_start(start_edge, first);
+    meet_write_at(edge_plus(start_edge, int'(MeetInterval) + offset), RegStCtrl, 32'h5, 1'b0,
+                  second);
+    same_length(first, second, what);
+    timer_expect(offset, offset <= 0, (offset > 0) ? 1 : 0, what);
+    st_status_at(start_edge + 2 * MeetInterval + MeetMargin, 32'h3, 32'h1, RegStStatus, $sformatf(
+                 "%s %0d cycles from the expiry, after the next expiry", what, offset));
+    reg_check(RegStOverrun, 32'h1, '1, $sformatf(
+              "%s %0d cycles from the expiry, ST_OVERRUN after the next expiry", what, offset));
+    reg_write(RegStCtrl, 32'h0);
+  end
+endtask
+
+task automatic timer_trigger_running();
+  longint unsigned start_edge;
+  int unsigned first, second;
+  for (int offset = -1; offset <= 1; offset++) begin
+    string what = "TRIGGER with ENABLE";
+    timer_idle();
+    timer_start(start_edge, first);
+    meet_write_at(edge_plus(start_edge, int'(MeetInterval) + offset), RegStCtrl, 32'h3, 1'b0,
+                  second);
+    same_length(first, second, what);
+    timer_expect(offset, 1, 1, what);
+    st_status_at(start_edge + 2 * MeetInterval + MeetMargin, '1, 32'h2, RegStOverrun, $sformatf(
+                 "%s %0d cycles from the expiry, after the next expiry", what, offset));
+    reg_check(RegStStatus, 32'h1, 32'h3, $sformatf(
+              "%s %0d cycles from the expiry, ST_STATUS after the next expiry", what, offset));
+    reg_write(RegStCtrl, 32'h0);
+  end
+endtask
+
+// two expiries inside an engine reset that a 5,000-cycle codebook read keeps draining
+task automatic timer_expiry_in_drain();
+  localparam int unsigned Interval = 1500;
+  longint unsigned start_edge, next_edge;
+  int unsigned length, loads, expiries;
+  logic [31:0] overrun;
+  timer_idle();
+  reg_write(RegStInterval, Interval);
+  mem.latency_min = 5000;
+  mem.latency_max = 5000;
+  loads = cb_reads;
+  timer_start(start_edge, length);
+  start_codebook(0);
+  while (cb_reads == loads) @(posedge clk);
+  reg_write(RegCtrl, 32'h2);
+  reg_check(RegStatus, 32'h4, 32'h5, "engine reset draining before the first expiry");
+
+  st_status_at(start_edge + Interval - MeetMargin, 32'h3, 32'h0, RegStStatus,
+               "before the first expiry in the drain");
+  st_status_at(start_edge + Interval + MeetMargin, 32'h3, 32'h1, RegStStatus,
+               "after the first expiry in the drain");
+  st_status_at(start_edge + 2 * Interval - MeetMargin, '1, 32'h0, RegStOverrun,
+               "before the second expiry in the drain");
+  st_status_at(start_edge + 2 * Interval + MeetMargin, '1, 32'h1, RegStOverrun,
+               "after the second expiry in the drain");
+  reg_check(RegStatus, 32'h4, 32'h5, "engine reset draining after the second expiry");
+
+  // the clear keeps the pending self-test, the count and the timer's phase
+  reg_poll(RegStatus, 32'h5, 32'h1, 20_000, "engine reset held by the codebook read");
+  reg_check(RegStStatus, 32'h1, 32'h3, "pending self-test after the drain");
+  reg_check(RegStInterval, Interval, '1, "ST_INTERVAL after the drain");
+  reg_read(RegStOverrun, overrun);
+  expiries = int'((edge_now() - start_edge) / Interval);
+  if (overrun != expiries - 1) begin
+    fail($sformatf("ST_OVERRUN %0d after the drain, %0d expiries", overrun, expiries));
+  end
+  next_edge = start_edge + longint'(expiries + 1) * Interval;
+  if (next_edge - edge_now() < 2 * MeetMargin) begin
+    next_edge += Interval;
+    overrun += 1;
+  end
+  st_status_at(next_edge - MeetMargin, '1, overrun, RegStOverrun,
+               "before the first expiry after the drain");
+  st_status_at(next_edge + MeetMargin, '1, overrun + 1, RegStOverrun,
+               "after the first expiry after the drain");
+  reg_write(RegStCtrl, 32'h4);
+  mem.latency_min = 100;
+  mem.latency_max = 400;
+  clear_faults();
+endtask
+
 // the engine reset keeps the timer count and a pending self-test
 task automatic timer_engine_reset();
   longint unsigned start_edge;
@@ -239,7 +330,10 @@ task automatic test_meet_timer();
   timer_setup_written();
   timer_cancel();
   timer_trigger();
+  timer_cancel_running();
+  timer_trigger_running();
   timer_engine_reset();
+  timer_expiry_in_drain();
 endtask
 
 // a clear of IRQ_STATUS done bit 0 against the completion of a held record write
