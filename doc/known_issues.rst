@@ -36,6 +36,14 @@ Failing tests
        ``pready`` and so gives two, as seen after a refused write.
    * - ``meet_watchdog-large``
      - As ``meet_watchdog-small``.
+   * - ``meet_descbase-small``
+     - DESC_BASE_LO and DESC_BASE_HI writes are taken while the ring is
+       enabled or has a descriptor read outstanding, with no ``pslverr``,
+       PROG_ERROR[r] or programming error source, and the ring's next
+       descriptor reads come from the written base. The specification refuses
+       these writes, and the RTL does not refuse them yet.
+   * - ``meet_descbase-large``
+     - As ``meet_descbase-small``.
 
 Missed targets
 --------------

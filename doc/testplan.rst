@@ -490,7 +490,10 @@ except ``meet_alive``, ``meet_engreset`` and ``meet_ringsize``. The RTL has
 since been fixed for the first two. The V results below are of seed 1 on the
 RTL of fc8a87a, with the simulator model that ``make test`` builds, run test by
 test. ``meet_ringsize`` still fails on both builds and is listed in Known
-issues.
+issues. The rows of ``meet_timer``, ``meet_watchdog`` and ``meet_descbase``
+give seed 1 on the RTL of 58ac3b5, in Verilator on the small build only and in
+the team simulator four-state from X on both builds. ``meet_watchdog`` and
+``meet_descbase`` fail on both builds and are listed in Known issues as well.
 
 ==================  ==============================================================  ============  ============
 Test                Checks                                                          Small         Large
@@ -620,6 +623,19 @@ meet_stream_pair    Two descriptors of ring 0 read back to back, with the second
                     header in the cycle after the first object's last beat, as the  S not run     S not run
                     R channel must show: both good, a good one and a replay (0x12
                     for the second), and a CRC failure (0x11) and a good one
+meet_descbase       DESC_BASE_LO and DESC_BASE_HI writes to ring 0 while it is      V fail,       V not run,
+                    enabled and idle, while its descriptor request is accepted      S fail        S fail
+                    from two cycles before to two cycles after the write's
+                    ``pready`` (with the ring enabled, or disabled while ARVALID
+                    waits), and while it is disabled with a read outstanding. Each
+                    is refused: ``pslverr``, the value kept, PROG_ERROR[0] and the
+                    programming error source, whose ``irq_error_o`` rises two
+                    cycles after ``pready``. Every descriptor of these cases is
+                    read from the old base and admitted as read. With the ring
+                    disabled, one descriptor prefetched and nothing outstanding,
+                    both writes are taken, the prefetched descriptor runs, and the
+                    next two are read from the new base while their slots at the
+                    old base fail the CRC
 ==================  ==============================================================  ============  ============
 
 Random test

@@ -1647,6 +1647,221 @@ task automatic test_meet_stream_pair();
   check_rings_done();
 endtask
 
+// DESC_BASE writes against the ring's ENABLE and its descriptor reads
+longint unsigned base_ar_edges[$];
+longint unsigned base_ar_addrs[$];
+bit base_ar_waiting = 0;
+
+always @(posedge clk) begin
+  base_ar_waiting = rst_n && axi_req.ar_valid && !axi_rsp.ar_ready && axi_req.ar.id == 0;
+  if (rst_n && axi_req.ar_valid && axi_rsp.ar_ready && axi_req.ar.id == 0) begin
+    base_ar_edges.push_back(edge_now());
+    base_ar_addrs.push_back(64'(axi_req.ar.addr));
+  end
+end
+
+function automatic longint unsigned moved_base(int ring);
+  return (longint'(ring + 4) << 32) | 64'h0030_0000;
+endfunction
+
+function automatic longint unsigned desc_slot(longint unsigned base, int ring, logic [15:0] index);
+  return base + 64 * longint'(index % (1 << ring_size_log2[ring]));
+endfunction
+
+task automatic base_consume();
+  host_cons[0] = desc_prod[0];
+  reg_write(ring_reg(0, OffCplHostCons), 32'(host_cons[0]));
+endtask
+
+task automatic base_clear();
+  reg_write(RegProgError, 32'h7F);
+  clear_faults();
+  repeat (4) @(posedge clk);
+endtask
+
+// the write is refused, changes nothing, sets PROG_ERROR[r] and raises the programming error
+// source in the cycle of its pready
+task automatic base_refused(int ring, bit high, longint unsigned start_edge, string what);
+  logic [11:0] addr = ring_reg(ring, high ? OffDescBaseHi : OffDescBaseLo);
+  logic [31:0] data = high ? 32'(moved_base(ring) >> 32) : 32'(moved_base(ring));
+  logic [31:0] kept = high ? 32'(desc_base(ring) >> 32) : 32'(desc_base(ring));
+  longint signed delay;
+  string name = {what, high ? ", DESC_BASE_HI" : ", DESC_BASE_LO"};
+  irq_after_write(start_edge, addr, data, 1'b1, delay);
+  if (delay != 2) begin
+    fail($sformatf("%s: irq_error_o %0d cycles after the pready of the refused write, expected 2",
+                   name, delay));
+  end
+  reg_check(RegProgError, 32'(1 << ring), 32'h7F, {name, ": PROG_ERROR"});
+  reg_check(RegFaultStatus, 32'(1 << FsProgError), 32'h3F_FFFF, {name, ": FAULT_STATUS"});
+  reg_check(addr, kept, high ? 32'hFF : 32'hFFFF_FFC0, {name, ": value kept"});
+  base_clear();
+endtask
+
+task automatic base_taken(int ring, bit high, logic [31:0] data, string what);
+  logic [11:0] addr = ring_reg(ring, high ? OffDescBaseHi : OffDescBaseLo);
+  longint signed delay;
+  string name = {what, high ? ", DESC_BASE_HI" : ", DESC_BASE_LO"};
+  irq_after_write(edge_now() + 2, addr, data, 1'b0, delay);
+  if (delay >= 0) fail({name, ": irq_error_o after a write that is taken"});
+  reg_check(RegProgError, 32'h0, 32'h7F, {name, ": PROG_ERROR"});
+  reg_check(RegFaultStatus, 32'h0, 32'(1 << FsProgError), {name, ": programming error source"});
+  reg_check(addr, data, high ? 32'hFF : 32'hFFFF_FFC0, {name, ": value"});
+endtask
+
+// every descriptor read since the mark came from the slots of the given base
+task automatic base_reads_from(longint unsigned base, int ring, int first, string what);
+  longint unsigned size = 64 * (longint'(1) << ring_size_log2[ring]);
+  for (int i = first; i < base_ar_addrs.size(); i++) begin
+    if (base_ar_addrs[i] < base || base_ar_addrs[i] >= base + size) begin
+      fail($sformatf("%s: descriptor read at %010x, outside the ring at %010x", what,
+                     base_ar_addrs[i], base));
+    end
+  end
+  if (first >= base_ar_addrs.size()) fail({what, ": no descriptor read"});
+endtask
+
+// one descriptor request of ring 0 held by ARREADY, then accepted on a chosen edge while a
+// DESC_BASE write has its pready `lead` cycles later
+task automatic base_grant_trial(bit high, int lead, bit disable_first, int unsigned write_length);
+  string what = $sformatf("%s, pready %0d cycles after the grant",
+                          disable_first ? "ring disabled with its read waiting" : "ring enabled",
+                          lead);
+  int mark = base_ar_edges.size();
+  longint unsigned start = cycle;
+  longint unsigned write_edge, grant_edge;
+  mem.ar_ready_percent = 0;
+  repeat (4) @(posedge clk);
+  submit_scene(0);
+  while (!base_ar_waiting) begin
+    @(posedge clk);
+    if (cycle - start > 20_000) begin
+      fail({what, ": no descriptor request"});
+      mem.ar_ready_percent = 90;
+      return;
+    end
+  end
+  if (disable_first) begin
+    reg_write(ring_reg(0, OffRingCtrl), 32'h0);
+    if (!base_ar_waiting) fail({what, ": ARVALID dropped before ARREADY"});
+  end
+
+  // ARREADY set on the edge before the grant edge
+  write_edge = edge_now() + 4;
+  grant_edge = edge_plus(write_edge + write_length, -lead);
+  fork
+    base_refused(0, high, write_edge, what);
+    begin
+      while (edge_now() + 2 < grant_edge) @(posedge clk);
+      @(negedge clk);
+      mem.ar_ready_percent = 100;
+      @(posedge clk);
+      @(posedge clk);
+      mem.ar_ready_percent = 90;
+    end
+  join
+  if (base_ar_edges.size() != mark + 1 || base_ar_edges[mark] != grant_edge) begin
+    fail($sformatf("%s: descriptor read not granted on edge %0d", what, grant_edge));
+  end
+  if (disable_first) begin
+    wait_prefetched(0);
+    reg_write(ring_reg(0, OffRingCtrl), 32'h1);
+  end
+  wait_records(100_000);
+  base_consume();
+  base_reads_from(desc_base(0), 0, mark, what);
+endtask
+
+task automatic test_meet_descbase();
+  int mark;
+  int unsigned length;
+  release_watch = 1;
+  bring_up(1, 1);
+  consumer_run = 0;
+  reg_write(RegIrqEnable, 32'h100);
+  submit_scene(0);
+  wait_records(100_000);
+  base_consume();
+
+  // enabled and idle
+  base_refused(0, 1'b0, edge_now() + 2, "ring enabled and idle");
+  base_refused(0, 1'b1, edge_now() + 2, "ring enabled and idle");
+
+  // length of a refused write, to place one on the grant of a read
+  meet_write_at(edge_now() + 2, ring_reg(0, OffDescBaseLo), 32'(moved_base(0)), 1'b1, length);
+  base_clear();
+
+  // granted at, before and after the write's pready, with the ring enabled or just disabled
+  for (int lead = -2; lead <= 2; lead++) begin
+    base_grant_trial(1'b0, lead, 1'b0, length);
+    base_grant_trial(1'b1, lead, 1'b0, length);
+    base_grant_trial(1'b0, lead, 1'b1, length);
+    base_grant_trial(1'b1, lead, 1'b1, length);
+  end
+
+  // disabled with a read outstanding, which lands and is admitted as read
+  mark = base_ar_addrs.size();
+  mem.latency_min = 2000;
+  mem.latency_max = 2000;
+  submit_scene(0);
+  while (base_ar_addrs.size() == mark) @(posedge clk);
+  reg_write(ring_reg(0, OffRingCtrl), 32'h0);
+  repeat (200) @(posedge clk);
+  base_refused(0, 1'b0, edge_now() + 2, "ring disabled with a read outstanding");
+  base_refused(0, 1'b1, edge_now() + 2, "ring disabled with a read outstanding");
+  mem.latency_min = 100;
+  mem.latency_max = 400;
+  wait_prefetched(0);
+  reg_write(ring_reg(0, OffRingCtrl), 32'h1);
+  wait_records(100_000);
+  base_consume();
+  base_reads_from(desc_base(0), 0, mark, "read outstanding at the writes");
+
+  // disabled with one descriptor prefetched and nothing outstanding: taken, the prefetched one
+  // is admitted as read and the next comes from the new base
+  mark = base_ar_addrs.size();
+  reg_write(RegCtrl, 32'h0);
+  submit_scene(0);
+  wait_prefetched(0);
+  reg_write(ring_reg(0, OffRingCtrl), 32'h0);
+  while (mem.reads_outstanding > 0) @(posedge clk);
+  base_taken(0, 1'b0, 32'(moved_base(0)), "ring disabled and nothing outstanding");
+  base_taken(0, 1'b1, 32'(moved_base(0) >> 32), "ring disabled and nothing outstanding");
+  if (base_ar_addrs.size() != mark + 1) fail("descriptor read while the ring was disabled");
+  base_reads_from(desc_base(0), 0, mark, "prefetched before the writes");
+  mark = base_ar_addrs.size();
+  for (int j = 0; j < 2; j++) begin
+    hd_scene scene = take_scene();
+    logic [15:0] slot_index = desc_prod[0];
+    submit(0, scene_desc(scene), scene, FaultNone, CorruptNone, CorruptNone, -1, -1, 0);
+    // the copy at the old base fails its CRC, so a read from there shows in the record
+    mem.write_bytes(desc_slot(moved_base(0), 0, slot_index),
+                    mem.read_bytes(desc_slot(desc_base(0), 0, slot_index), 64));
+    mem.flip_byte(desc_slot(desc_base(0), 0, slot_index) + 63, 8'h01);
+  end
+  reg_write(ring_reg(0, OffDescProd), 32'(desc_prod[0]));
+  reg_write(ring_reg(0, OffRingCtrl), 32'h1);
+  reg_write(RegCtrl, 32'h1);
+  wait_records(100_000);
+  base_consume();
+  base_reads_from(moved_base(0), 0, mark, "after the writes");
+
+  // back to the first base
+  reg_write(ring_reg(0, OffRingCtrl), 32'h0);
+  reg_poll(ring_reg(0, OffRingStatus), 32'hF5, 32'h4, 20_000, "ring 0 disabled and idle");
+  while (mem.reads_outstanding > 0) @(posedge clk);
+  base_taken(0, 1'b0, 32'(desc_base(0)), "first base again");
+  base_taken(0, 1'b1, 32'(desc_base(0) >> 32), "first base again");
+  reg_write(ring_reg(0, OffRingCtrl), 32'h1);
+  mark = base_ar_addrs.size();
+  for (int j = 0; j < 2; j++) submit_scene(0);
+  wait_records(100_000);
+  base_consume();
+  base_reads_from(desc_base(0), 0, mark, "first base again");
+  reg_write(RegIrqEnable, 32'h0);
+  check_rings_done();
+endtask
+
 string meet_test_names[$] = '{
     "meet_timer",
     "meet_rw1c",
@@ -1667,7 +1882,8 @@ string meet_test_names[$] = '{
     "meet_rank_copy",
     "meet_desc_prod",
     "meet_resync",
-    "meet_stream_pair"
+    "meet_stream_pair",
+    "meet_descbase"
 };
 
 `HD_TB_TEST(meet_timer)
@@ -1690,3 +1906,4 @@ string meet_test_names[$] = '{
 `HD_TB_TEST(meet_desc_prod)
 `HD_TB_TEST(meet_resync)
 `HD_TB_TEST(meet_stream_pair)
+`HD_TB_TEST(meet_descbase)
