@@ -403,7 +403,7 @@ ctrl_safety          A disabled source of class 2 sets its ALIVE_STATUS bit and 
                      clear. Clears of FAULT_STATUS and IRQ_STATUS.error against an
                      alive stall swept across the write. The own alive counter
                      steps throughout
-ctrl_alive           On every source: an expiry WIN_MAX + 1 cycles after the last    V pass,       V not run,
+ctrl_alive           On every source: an expiry WIN_MAX + 1 cycles after the last    V not run,    V not run,
                      strobe, timed on the fault pair against a stall, also with      S pass        S pass
                      WIN_MAX widened during the interval, strobes exactly at
                      WIN_MIN with the count wrapping in steps of 3, an early repeat
@@ -430,7 +430,7 @@ ctrl_rings           With admission off, no descriptor is read at DESC_PROD 0, o
                      entries is neither admitted nor written until the host
                      consumes. REC_COUNTER and RING_STATUS at the end, and CPL_PROD
                      never passes a record that is not written with OKAY
-ctrl_retry           One write error at RETRY 1 is mended by a second write, and     V pass,       V not run,
+ctrl_retry           One write error at RETRY 1 is mended by a second write, and     V not run,    V not run,
                      the ring runs on. Two errors at RETRY 1, one at RETRY 0 and     S pass        S pass
                      four at RETRY 3 stop the ring: RING_STATUS.STOPPED, the record
                      retries and AXI write sources, CPL_PROD at the failed record,
@@ -459,7 +459,7 @@ ctrl_engreset        An engine reset with ring 3 stopped by a write error, rings
                      and STOPPED are cleared. PRIORITY, RING_SIZE, REC_COUNTER,
                      PROG_ERROR, FAULT_STATUS, ECC_CORR and every other setting are
                      kept
-ctrl_watchdog        At WATCHDOG 600, a job whose descriptor is read at the usual    V pass,       V not run,
+ctrl_watchdog        At WATCHDOG 600, a job whose descriptor is read at the usual    V not run,    V not run,
                      latency and whose snapshot read is answered after 30,000        S pass        S pass
                      cycles raises the stage watchdog source and SAFE_STATUS[1],
                      with the snapshot read issued and still outstanding at the
@@ -491,14 +491,14 @@ since been fixed for the first two. The V results below are of seed 1 on the
 RTL of fc8a87a, with the simulator model that ``make test`` builds, run test by
 test. ``meet_ringsize`` still fails on both builds and is listed in Known
 issues. The rows of ``meet_timer``, ``meet_watchdog`` and ``meet_descbase``
-give seed 1 on the RTL of 58ac3b5, in Verilator on the small build only and in
-the team simulator four-state from X on both builds. ``meet_watchdog`` and
-``meet_descbase`` fail on both builds and are listed in Known issues as well.
+give seed 1 on the RTL of 58ac3b5 in the team simulator four-state from X on
+both builds. ``meet_watchdog`` and ``meet_descbase`` fail on both builds and are
+listed in Known issues as well.
 
 ==================  ==============================================================  ============  ============
 Test                Checks                                                          Small         Large
 ==================  ==============================================================  ============  ============
-meet_timer          Writes placed on the expiry cycle of the self-test timer and    V pass,       V not run,
+meet_timer          Writes placed on the expiry cycle of the self-test timer and    V not run,    V not run,
                     one or two cycles either side: ENABLE cleared, ST_INTERVAL, an  S pass        S pass
                     ST_OVERRUN clear, an ST_SHAPE write, CANCEL and TRIGGER.
                     PENDING, ST_OVERRUN, ST_SHAPE and PROG_ERROR[5] as the table
@@ -582,7 +582,7 @@ meet_skip_limit     The snapshot stream of ring 0 at gap window 4 with CRC      
                     of 3, the count is kept with no resync source until the next
                     header beat, which caps it and raises the resync source, and
                     that job commits
-meet_watchdog       A read held for 20,000 cycles raises nothing in 3,000 cycles    V fail,       V not run,
+meet_watchdog       A read held for 20,000 cycles raises nothing in 3,000 cycles    V not run,    V not run,
                     at the reset WATCHDOG bound. WATCHDOG lowered to 1,000 must     S fail        S fail
                     trip the stage in the cycle of the write's ``pready``, so
                     ``irq_error_o`` rises two cycles after it, as it does after a
@@ -623,7 +623,7 @@ meet_stream_pair    Two descriptors of ring 0 read back to back, with the second
                     header in the cycle after the first object's last beat, as the  S not run     S not run
                     R channel must show: both good, a good one and a replay (0x12
                     for the second), and a CRC failure (0x11) and a good one
-meet_descbase       DESC_BASE_LO and DESC_BASE_HI writes to ring 0 while it is      V fail,       V not run,
+meet_descbase       DESC_BASE_LO and DESC_BASE_HI writes to ring 0 while it is      V not run,    V not run,
                     enabled and idle, while its descriptor request is accepted      S fail        S fail
                     from two cycles before to two cycles after the write's
                     ``pready`` (with the ring enabled, or disabled while ARVALID
