@@ -29,6 +29,21 @@ Failing tests
        ring is outstanding.
    * - ``meet_ringsize-large``
      - As ``meet_ringsize-small``.
+   * - ``meet_watchdog-small``
+     - WATCHDOG lowered below the stall count of a held read trips the stage
+       one cycle late. ``irq_error_o`` rises three cycles after the write's
+       ``pready``, where the specification places the trip in the cycle of
+       ``pready`` and so gives two, as seen after a refused write.
+   * - ``meet_watchdog-large``
+     - As ``meet_watchdog-small``.
+   * - ``meet_descbase-small``
+     - DESC_BASE_LO and DESC_BASE_HI writes are taken while the ring is
+       enabled or has a descriptor read outstanding, with no ``pslverr``,
+       PROG_ERROR[r] or programming error source, and the ring's next
+       descriptor reads come from the written base. The specification refuses
+       these writes, and the RTL does not refuse them yet.
+   * - ``meet_descbase-large``
+     - As ``meet_descbase-small``.
 
 Missed targets
 --------------

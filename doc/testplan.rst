@@ -403,9 +403,9 @@ ctrl_safety          A disabled source of class 2 sets its ALIVE_STATUS bit and 
                      clear. Clears of FAULT_STATUS and IRQ_STATUS.error against an
                      alive stall swept across the write. The own alive counter
                      steps throughout
-ctrl_alive           On sources 0 and 3: an expiry WIN_MAX + 1 cycles after the      V not run,    V not run,
-                     last strobe, timed on the fault pair against a stall, also      S not run     S not run
-                     with WIN_MAX widened during the interval, strobes exactly at
+ctrl_alive           On every source: an expiry WIN_MAX + 1 cycles after the last    V not run,    V not run,
+                     strobe, timed on the fault pair against a stall, also with      S pass        S pass
+                     WIN_MAX widened during the interval, strobes exactly at
                      WIN_MIN with the count wrapping in steps of 3, an early repeat
                      (stall and early), an early jump, and a first strobe after
                      enable that arms without a check. A disabled source never
@@ -431,13 +431,18 @@ ctrl_rings           With admission off, no descriptor is read at DESC_PROD 0, o
                      consumes. REC_COUNTER and RING_STATUS at the end, and CPL_PROD
                      never passes a record that is not written with OKAY
 ctrl_retry           One write error at RETRY 1 is mended by a second write, and     V not run,    V not run,
-                     the ring runs on. Two errors at RETRY 1, one at RETRY 0 and     S not run     S not run
+                     the ring runs on. Two errors at RETRY 1, one at RETRY 0 and     S pass        S pass
                      four at RETRY 3 stop the ring: RING_STATUS.STOPPED, the record
                      retries and AXI write sources, CPL_PROD at the failed record,
                      RETRY + 1 writes of it, no later record and no write to the
-                     slot of a job behind it. After the recovery the ring is
-                     enabled and not stopped. Then ``rst_ni`` with writes open and
-                     reads outstanding, and recovery
+                     slot of a job behind it. The job right behind the failed
+                     record is published after the first failed write and, where
+                     retries remain, admitted while W is held, so that its record
+                     is ready while the ring is stopped. No AW to its slot starts
+                     after the last failed response, and it is written again after
+                     the recovery, which leaves the ring enabled and not stopped.
+                     Then ``rst_ni`` with writes open and reads outstanding, and
+                     recovery
 ctrl_credit          Snapshot fetch times against the last snapshot beat of earlier  V not run,    V not run,
                      jobs. At CREDIT 1 a fetch starts only after the last beat of    S not run     S not run
                      the job before, and a fetch delay of 3,000 cycles keeps at
@@ -454,11 +459,15 @@ ctrl_engreset        An engine reset with ring 3 stopped by a write error, rings
                      and STOPPED are cleared. PRIORITY, RING_SIZE, REC_COUNTER,
                      PROG_ERROR, FAULT_STATUS, ECC_CORR and every other setting are
                      kept
-ctrl_watchdog        At WATCHDOG 600, a job whose reads are answered after 30,000    V not run,    V not run,
-                     cycles raises the stage watchdog source and SAFE_STATUS[1].     S not run     S not run
-                     Once cleared, the source does not fire again in the same hang,
-                     and no own alive strobe comes in 2,000 cycles. The job
-                     finishes when the reads are answered
+ctrl_watchdog        At WATCHDOG 600, a job whose descriptor is read at the usual    V not run,    V not run,
+                     latency and whose snapshot read is answered after 30,000        S pass        S pass
+                     cycles raises the stage watchdog source and SAFE_STATUS[1],
+                     with the snapshot read issued and still outstanding at the
+                     trip. Once cleared, the source does not fire again in the same
+                     hang, and no own alive strobe comes in 2,000 cycles. The job
+                     finishes when the read is answered. The same again with the
+                     descriptor read held, where no snapshot read is issued before
+                     the trip
 ctrl_watchdog_write  As ``ctrl_watchdog``, with AWREADY held low so that the job's   V not run,    V not run,
                      record write waits                                              S not run     S not run
 ctrl_st_admit        With CREDIT 1, a checked descriptor on every ring and a         V not run,    V not run,
@@ -481,19 +490,30 @@ except ``meet_alive``, ``meet_engreset`` and ``meet_ringsize``. The RTL has
 since been fixed for the first two. The V results below are of seed 1 on the
 RTL of fc8a87a, with the simulator model that ``make test`` builds, run test by
 test. ``meet_ringsize`` still fails on both builds and is listed in Known
-issues.
+issues. The rows of ``meet_timer``, ``meet_watchdog`` and ``meet_descbase``
+give seed 1 on the RTL of 58ac3b5 in the team simulator four-state from X on
+both builds. ``meet_watchdog`` and ``meet_descbase`` fail on both builds and are
+listed in Known issues as well.
 
 ==================  ==============================================================  ============  ============
 Test                Checks                                                          Small         Large
 ==================  ==============================================================  ============  ============
-meet_timer          Writes placed on the expiry cycle of the self-test timer and    V pass,       V pass,
-                    one or two cycles either side: ENABLE cleared, ST_INTERVAL, an  S not run     S not run
+meet_timer          Writes placed on the expiry cycle of the self-test timer and    V not run,    V not run,
+                    one or two cycles either side: ENABLE cleared, ST_INTERVAL, an  S pass        S pass
                     ST_OVERRUN clear, an ST_SHAPE write, CANCEL and TRIGGER.
                     PENDING, ST_OVERRUN, ST_SHAPE and PROG_ERROR[5] as the table
                     gives them, and the skip code of the admitted self-test (0x35
                     for the old shape, 0x31 for the new) shows which shape it
-                    took. The count runs on through an engine reset, which keeps a
-                    pending self-test
+                    took. CANCEL and TRIGGER again with ENABLE kept set, so that
+                    the timer runs on: CANCEL withdraws the pending self-test
+                    before the expiry, or the one that the expiry met after it,
+                    and TRIGGER gives one pending self-test and ST_OVERRUN 1 on
+                    every side. The next expiry then finds a pending self-test.
+                    The count runs on through an engine reset, which keeps a
+                    pending self-test. Two expiries inside an engine reset held by
+                    a 5,000-cycle codebook read make a self-test pending and add
+                    one to ST_OVERRUN, and the clear keeps the pending self-test,
+                    ST_OVERRUN, ST_INTERVAL and the timer's phase
 meet_rw1c           Clears swept against a new event on the same bit: IRQ_STATUS    V pass,       V pass,
                     done bit 0 against the completion of a held record write, and   S not run     S not run
                     FAULT_STATUS and ALIVE_STATUS against an alive stall. Every
@@ -562,11 +582,13 @@ meet_skip_limit     The snapshot stream of ring 0 at gap window 4 with CRC      
                     of 3, the count is kept with no resync source until the next
                     header beat, which caps it and raises the resync source, and
                     that job commits
-meet_watchdog       A read held for 20,000 cycles raises nothing in 3,000 cycles    V pass,       V pass,
-                    at the reset WATCHDOG bound. WATCHDOG lowered to 1,000 sets     S not run     S not run
-                    the stage watchdog source and SAFE_STATUS[1] by the next read,
-                    and once cleared the source does not fire again in the same
-                    hang
+meet_watchdog       A read held for 20,000 cycles raises nothing in 3,000 cycles    V not run,    V not run,
+                    at the reset WATCHDOG bound. WATCHDOG lowered to 1,000 must     S fail        S fail
+                    trip the stage in the cycle of the write's ``pready``, so
+                    ``irq_error_o`` rises two cycles after it, as it does after a
+                    refused RING_SIZE write. The stage watchdog source and
+                    SAFE_STATUS[1] are then set, and once cleared the source does
+                    not fire again in the same hang
 meet_st_engreset    ST_EXP_SIG written during an engine reset. With the self-test   V pass,       V pass,
                     BUSY the write in the drain is refused (PROG_ERROR[5]), the     S not run     S not run
                     engine reset drops the self-test, and a write after it is
@@ -601,6 +623,19 @@ meet_stream_pair    Two descriptors of ring 0 read back to back, with the second
                     header in the cycle after the first object's last beat, as the  S not run     S not run
                     R channel must show: both good, a good one and a replay (0x12
                     for the second), and a CRC failure (0x11) and a good one
+meet_descbase       DESC_BASE_LO and DESC_BASE_HI writes to ring 0 while it is      V not run,    V not run,
+                    enabled and idle, while its descriptor request is accepted      S fail        S fail
+                    from two cycles before to two cycles after the write's
+                    ``pready`` (with the ring enabled, or disabled while ARVALID
+                    waits), and while it is disabled with a read outstanding. Each
+                    is refused: ``pslverr``, the value kept, PROG_ERROR[0] and the
+                    programming error source, whose ``irq_error_o`` rises two
+                    cycles after ``pready``. Every descriptor of these cases is
+                    read from the old base and admitted as read. With the ring
+                    disabled, one descriptor prefetched and nothing outstanding,
+                    both writes are taken, the prefetched descriptor runs, and the
+                    next two are read from the new base while their slots at the
+                    old base fail the CRC
 ==================  ==============================================================  ============  ============
 
 Random test

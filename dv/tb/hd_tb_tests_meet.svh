@@ -207,6 +207,97 @@ task automatic timer_trigger();
   end
 endtask
 
+// CANCEL and TRIGGER written with ENABLE kept set, so that the timer runs on
+task automatic timer_cancel_running();
+  longint unsigned start_edge;
+  int unsigned first, second;
+  for (int offset = -1; offset <= 1; offset++) begin
+    string what = "CANCEL with ENABLE";
+    timer_idle();
+    reg_write(RegStCtrl, 32'h2);
+    timer_start(start_edge, first);
+    meet_write_at(edge_plus(start_edge, int'(MeetInterval) + offset), RegStCtrl, 32'h5, 1'b0,
+                  second);
+    same_length(first, second, what);
+    timer_expect(offset, offset <= 0, (offset > 0) ? 1 : 0, what);
+    st_status_at(start_edge + 2 * MeetInterval + MeetMargin, 32'h3, 32'h1, RegStStatus, $sformatf(
+                 "%s %0d cycles from the expiry, after the next expiry", what, offset));
+    reg_check(RegStOverrun, 32'h1, '1, $sformatf(
+              "%s %0d cycles from the expiry, ST_OVERRUN after the next expiry", what, offset));
+    reg_write(RegStCtrl, 32'h0);
+  end
+endtask
+
+task automatic timer_trigger_running();
+  longint unsigned start_edge;
+  int unsigned first, second;
+  for (int offset = -1; offset <= 1; offset++) begin
+    string what = "TRIGGER with ENABLE";
+    timer_idle();
+    timer_start(start_edge, first);
+    meet_write_at(edge_plus(start_edge, int'(MeetInterval) + offset), RegStCtrl, 32'h3, 1'b0,
+                  second);
+    same_length(first, second, what);
+    timer_expect(offset, 1, 1, what);
+    st_status_at(start_edge + 2 * MeetInterval + MeetMargin, '1, 32'h2, RegStOverrun, $sformatf(
+                 "%s %0d cycles from the expiry, after the next expiry", what, offset));
+    reg_check(RegStStatus, 32'h1, 32'h3, $sformatf(
+              "%s %0d cycles from the expiry, ST_STATUS after the next expiry", what, offset));
+    reg_write(RegStCtrl, 32'h0);
+  end
+endtask
+
+// two expiries inside an engine reset that a 5,000-cycle codebook read keeps draining
+task automatic timer_expiry_in_drain();
+  localparam int unsigned Interval = 1500;
+  longint unsigned start_edge, next_edge;
+  int unsigned length, loads, expiries;
+  logic [31:0] overrun;
+  timer_idle();
+  reg_write(RegStInterval, Interval);
+  mem.latency_min = 5000;
+  mem.latency_max = 5000;
+  loads = cb_reads;
+  timer_start(start_edge, length);
+  start_codebook(0);
+  while (cb_reads == loads) @(posedge clk);
+  reg_write(RegCtrl, 32'h2);
+  reg_check(RegStatus, 32'h4, 32'h5, "engine reset draining before the first expiry");
+
+  st_status_at(start_edge + Interval - MeetMargin, 32'h3, 32'h0, RegStStatus,
+               "before the first expiry in the drain");
+  st_status_at(start_edge + Interval + MeetMargin, 32'h3, 32'h1, RegStStatus,
+               "after the first expiry in the drain");
+  st_status_at(start_edge + 2 * Interval - MeetMargin, '1, 32'h0, RegStOverrun,
+               "before the second expiry in the drain");
+  st_status_at(start_edge + 2 * Interval + MeetMargin, '1, 32'h1, RegStOverrun,
+               "after the second expiry in the drain");
+  reg_check(RegStatus, 32'h4, 32'h5, "engine reset draining after the second expiry");
+
+  // the clear keeps the pending self-test, the count and the timer's phase
+  reg_poll(RegStatus, 32'h5, 32'h1, 20_000, "engine reset held by the codebook read");
+  reg_check(RegStStatus, 32'h1, 32'h3, "pending self-test after the drain");
+  reg_check(RegStInterval, Interval, '1, "ST_INTERVAL after the drain");
+  reg_read(RegStOverrun, overrun);
+  expiries = int'((edge_now() - start_edge) / Interval);
+  if (overrun != expiries - 1) begin
+    fail($sformatf("ST_OVERRUN %0d after the drain, %0d expiries", overrun, expiries));
+  end
+  next_edge = start_edge + longint'(expiries + 1) * Interval;
+  if (next_edge - edge_now() < 2 * MeetMargin) begin
+    next_edge += Interval;
+    overrun += 1;
+  end
+  st_status_at(next_edge - MeetMargin, '1, overrun, RegStOverrun,
+               "before the first expiry after the drain");
+  st_status_at(next_edge + MeetMargin, '1, overrun + 1, RegStOverrun,
+               "after the first expiry after the drain");
+  reg_write(RegStCtrl, 32'h4);
+  mem.latency_min = 100;
+  mem.latency_max = 400;
+  clear_faults();
+endtask
+
 // the engine reset keeps the timer count and a pending self-test
 task automatic timer_engine_reset();
   longint unsigned start_edge;
@@ -239,7 +330,10 @@ task automatic test_meet_timer();
   timer_setup_written();
   timer_cancel();
   timer_trigger();
+  timer_cancel_running();
+  timer_trigger_running();
   timer_engine_reset();
+  timer_expiry_in_drain();
 endtask
 
 // a clear of IRQ_STATUS done bit 0 against the completion of a held record write
@@ -1052,20 +1146,61 @@ task automatic test_meet_skip_limit();
 endtask
 
 // WATCHDOG lowered below the stall count of a held stage
+longint unsigned irq_error_edge = 0;
+bit irq_error_watch = 0;
+
+always @(posedge clk) begin
+  if (rst_n && irq_error_watch && irq_error_edge == 0 && irq_error === 1'b1) begin
+    irq_error_edge = edge_now();
+  end
+end
+
+// cycles from the pready of a write to irq_error_o, or -1 when it stays low
+task automatic irq_after_write(longint unsigned start_edge, logic [11:0] addr, logic [31:0] data,
+                               bit expect_error, output longint signed delay);
+  int unsigned length;
+  if (irq_error !== 1'b0) fail($sformatf("irq_error_o high before the write to %03x", addr));
+  irq_error_edge  = 0;
+  irq_error_watch = 1;
+  meet_write_at(start_edge, addr, data, expect_error, length);
+  repeat (12) @(posedge clk);
+  irq_error_watch = 0;
+  delay = (irq_error_edge == 0) ? -1 : longint'(irq_error_edge) - longint'(start_edge + length);
+endtask
+
 task automatic test_meet_watchdog();
+  longint signed refused_delay, trip_delay;
   release_watch = 1;
   bring_up(1, 4);
   consumer_run = 1;
+  reg_write(RegIrqEnable, 32'h100);
   submit_scene(0);
   wait_records(200_000);
   clear_faults();
+
+  // a refused write raises its source in the cycle of its pready, for comparison
+  irq_after_write(edge_now() + 2, ring_reg(1, OffRingSize), 32'h4, 1'b1, refused_delay);
+  if (refused_delay != 2) begin
+    fail($sformatf("irq_error_o %0d cycles after the pready of a refused write, expected 2",
+                   refused_delay));
+  end
+  reg_write(RegProgError, 32'h7F);
+  clear_faults();
+  repeat (4) @(posedge clk);
+
   mem.latency_min = 20_000;
   mem.latency_max = 20_000;
   submit_scene(1);
   while (mem.reads_outstanding == 0) @(posedge clk);
   repeat (3000) @(posedge clk);
   reg_check(RegFaultStatus, 32'h0, 32'(1 << FsWatchdog), "no watchdog at the reset bound");
-  reg_write(RegWatchdog, 32'd1000);
+
+  // the trip falls in the cycle of the write's pready, so irq_error_o follows two cycles later
+  irq_after_write(edge_now() + 2, RegWatchdog, 32'd1000, 1'b0, trip_delay);
+  if (trip_delay != 2) begin
+    fail($sformatf("irq_error_o %0d cycles after the pready of the WATCHDOG write, expected 2",
+                   trip_delay));
+  end
   reg_check(RegFaultStatus, 32'(1 << FsWatchdog), 32'(1 << FsWatchdog),
             "watchdog in the read after the bound is lowered");
   reg_check(RegSafeStatus, 32'h2, 32'h2, "own counter held after the bound is lowered");
@@ -1077,6 +1212,7 @@ task automatic test_meet_watchdog();
   reg_write(RegWatchdog, 32'h1_0000);
   wait_records(200_000);
   check_rings_done();
+  reg_write(RegIrqEnable, 32'h0);
 endtask
 
 // self-test setup writes during an engine reset
@@ -1511,6 +1647,221 @@ task automatic test_meet_stream_pair();
   check_rings_done();
 endtask
 
+// DESC_BASE writes against the ring's ENABLE and its descriptor reads
+longint unsigned base_ar_edges[$];
+longint unsigned base_ar_addrs[$];
+bit base_ar_waiting = 0;
+
+always @(posedge clk) begin
+  base_ar_waiting = rst_n && axi_req.ar_valid && !axi_rsp.ar_ready && axi_req.ar.id == 0;
+  if (rst_n && axi_req.ar_valid && axi_rsp.ar_ready && axi_req.ar.id == 0) begin
+    base_ar_edges.push_back(edge_now());
+    base_ar_addrs.push_back(64'(axi_req.ar.addr));
+  end
+end
+
+function automatic longint unsigned moved_base(int ring);
+  return (longint'(ring + 4) << 32) | 64'h0030_0000;
+endfunction
+
+function automatic longint unsigned desc_slot(longint unsigned base, int ring, logic [15:0] index);
+  return base + 64 * longint'(index % (1 << ring_size_log2[ring]));
+endfunction
+
+task automatic base_consume();
+  host_cons[0] = desc_prod[0];
+  reg_write(ring_reg(0, OffCplHostCons), 32'(host_cons[0]));
+endtask
+
+task automatic base_clear();
+  reg_write(RegProgError, 32'h7F);
+  clear_faults();
+  repeat (4) @(posedge clk);
+endtask
+
+// the write is refused, changes nothing, sets PROG_ERROR[r] and raises the programming error
+// source in the cycle of its pready
+task automatic base_refused(int ring, bit high, longint unsigned start_edge, string what);
+  logic [11:0] addr = ring_reg(ring, high ? OffDescBaseHi : OffDescBaseLo);
+  logic [31:0] data = high ? 32'(moved_base(ring) >> 32) : 32'(moved_base(ring));
+  logic [31:0] kept = high ? 32'(desc_base(ring) >> 32) : 32'(desc_base(ring));
+  longint signed delay;
+  string name = {what, high ? ", DESC_BASE_HI" : ", DESC_BASE_LO"};
+  irq_after_write(start_edge, addr, data, 1'b1, delay);
+  if (delay != 2) begin
+    fail($sformatf("%s: irq_error_o %0d cycles after the pready of the refused write, expected 2",
+                   name, delay));
+  end
+  reg_check(RegProgError, 32'(1 << ring), 32'h7F, {name, ": PROG_ERROR"});
+  reg_check(RegFaultStatus, 32'(1 << FsProgError), 32'h3F_FFFF, {name, ": FAULT_STATUS"});
+  reg_check(addr, kept, high ? 32'hFF : 32'hFFFF_FFC0, {name, ": value kept"});
+  base_clear();
+endtask
+
+task automatic base_taken(int ring, bit high, logic [31:0] data, string what);
+  logic [11:0] addr = ring_reg(ring, high ? OffDescBaseHi : OffDescBaseLo);
+  longint signed delay;
+  string name = {what, high ? ", DESC_BASE_HI" : ", DESC_BASE_LO"};
+  irq_after_write(edge_now() + 2, addr, data, 1'b0, delay);
+  if (delay >= 0) fail({name, ": irq_error_o after a write that is taken"});
+  reg_check(RegProgError, 32'h0, 32'h7F, {name, ": PROG_ERROR"});
+  reg_check(RegFaultStatus, 32'h0, 32'(1 << FsProgError), {name, ": programming error source"});
+  reg_check(addr, data, high ? 32'hFF : 32'hFFFF_FFC0, {name, ": value"});
+endtask
+
+// every descriptor read since the mark came from the slots of the given base
+task automatic base_reads_from(longint unsigned base, int ring, int first, string what);
+  longint unsigned size = 64 * (longint'(1) << ring_size_log2[ring]);
+  for (int i = first; i < base_ar_addrs.size(); i++) begin
+    if (base_ar_addrs[i] < base || base_ar_addrs[i] >= base + size) begin
+      fail($sformatf("%s: descriptor read at %010x, outside the ring at %010x", what,
+                     base_ar_addrs[i], base));
+    end
+  end
+  if (first >= base_ar_addrs.size()) fail({what, ": no descriptor read"});
+endtask
+
+// one descriptor request of ring 0 held by ARREADY, then accepted on a chosen edge while a
+// DESC_BASE write has its pready `lead` cycles later
+task automatic base_grant_trial(bit high, int lead, bit disable_first, int unsigned write_length);
+  string what = $sformatf("%s, pready %0d cycles after the grant",
+                          disable_first ? "ring disabled with its read waiting" : "ring enabled",
+                          lead);
+  int mark = base_ar_edges.size();
+  longint unsigned start = cycle;
+  longint unsigned write_edge, grant_edge;
+  mem.ar_ready_percent = 0;
+  repeat (4) @(posedge clk);
+  submit_scene(0);
+  while (!base_ar_waiting) begin
+    @(posedge clk);
+    if (cycle - start > 20_000) begin
+      fail({what, ": no descriptor request"});
+      mem.ar_ready_percent = 90;
+      return;
+    end
+  end
+  if (disable_first) begin
+    reg_write(ring_reg(0, OffRingCtrl), 32'h0);
+    if (!base_ar_waiting) fail({what, ": ARVALID dropped before ARREADY"});
+  end
+
+  // ARREADY set on the edge before the grant edge
+  write_edge = edge_now() + 4;
+  grant_edge = edge_plus(write_edge + write_length, -lead);
+  fork
+    base_refused(0, high, write_edge, what);
+    begin
+      while (edge_now() + 2 < grant_edge) @(posedge clk);
+      @(negedge clk);
+      mem.ar_ready_percent = 100;
+      @(posedge clk);
+      @(posedge clk);
+      mem.ar_ready_percent = 90;
+    end
+  join
+  if (base_ar_edges.size() != mark + 1 || base_ar_edges[mark] != grant_edge) begin
+    fail($sformatf("%s: descriptor read not granted on edge %0d", what, grant_edge));
+  end
+  if (disable_first) begin
+    wait_prefetched(0);
+    reg_write(ring_reg(0, OffRingCtrl), 32'h1);
+  end
+  wait_records(100_000);
+  base_consume();
+  base_reads_from(desc_base(0), 0, mark, what);
+endtask
+
+task automatic test_meet_descbase();
+  int mark;
+  int unsigned length;
+  release_watch = 1;
+  bring_up(1, 1);
+  consumer_run = 0;
+  reg_write(RegIrqEnable, 32'h100);
+  submit_scene(0);
+  wait_records(100_000);
+  base_consume();
+
+  // enabled and idle
+  base_refused(0, 1'b0, edge_now() + 2, "ring enabled and idle");
+  base_refused(0, 1'b1, edge_now() + 2, "ring enabled and idle");
+
+  // length of a refused write, to place one on the grant of a read
+  meet_write_at(edge_now() + 2, ring_reg(0, OffDescBaseLo), 32'(moved_base(0)), 1'b1, length);
+  base_clear();
+
+  // granted at, before and after the write's pready, with the ring enabled or just disabled
+  for (int lead = -2; lead <= 2; lead++) begin
+    base_grant_trial(1'b0, lead, 1'b0, length);
+    base_grant_trial(1'b1, lead, 1'b0, length);
+    base_grant_trial(1'b0, lead, 1'b1, length);
+    base_grant_trial(1'b1, lead, 1'b1, length);
+  end
+
+  // disabled with a read outstanding, which lands and is admitted as read
+  mark = base_ar_addrs.size();
+  mem.latency_min = 2000;
+  mem.latency_max = 2000;
+  submit_scene(0);
+  while (base_ar_addrs.size() == mark) @(posedge clk);
+  reg_write(ring_reg(0, OffRingCtrl), 32'h0);
+  repeat (200) @(posedge clk);
+  base_refused(0, 1'b0, edge_now() + 2, "ring disabled with a read outstanding");
+  base_refused(0, 1'b1, edge_now() + 2, "ring disabled with a read outstanding");
+  mem.latency_min = 100;
+  mem.latency_max = 400;
+  wait_prefetched(0);
+  reg_write(ring_reg(0, OffRingCtrl), 32'h1);
+  wait_records(100_000);
+  base_consume();
+  base_reads_from(desc_base(0), 0, mark, "read outstanding at the writes");
+
+  // disabled with one descriptor prefetched and nothing outstanding: taken, the prefetched one
+  // is admitted as read and the next comes from the new base
+  mark = base_ar_addrs.size();
+  reg_write(RegCtrl, 32'h0);
+  submit_scene(0);
+  wait_prefetched(0);
+  reg_write(ring_reg(0, OffRingCtrl), 32'h0);
+  while (mem.reads_outstanding > 0) @(posedge clk);
+  base_taken(0, 1'b0, 32'(moved_base(0)), "ring disabled and nothing outstanding");
+  base_taken(0, 1'b1, 32'(moved_base(0) >> 32), "ring disabled and nothing outstanding");
+  if (base_ar_addrs.size() != mark + 1) fail("descriptor read while the ring was disabled");
+  base_reads_from(desc_base(0), 0, mark, "prefetched before the writes");
+  mark = base_ar_addrs.size();
+  for (int j = 0; j < 2; j++) begin
+    hd_scene scene = take_scene();
+    logic [15:0] slot_index = desc_prod[0];
+    submit(0, scene_desc(scene), scene, FaultNone, CorruptNone, CorruptNone, -1, -1, 0);
+    // the copy at the old base fails its CRC, so a read from there shows in the record
+    mem.write_bytes(desc_slot(moved_base(0), 0, slot_index),
+                    mem.read_bytes(desc_slot(desc_base(0), 0, slot_index), 64));
+    mem.flip_byte(desc_slot(desc_base(0), 0, slot_index) + 63, 8'h01);
+  end
+  reg_write(ring_reg(0, OffDescProd), 32'(desc_prod[0]));
+  reg_write(ring_reg(0, OffRingCtrl), 32'h1);
+  reg_write(RegCtrl, 32'h1);
+  wait_records(100_000);
+  base_consume();
+  base_reads_from(moved_base(0), 0, mark, "after the writes");
+
+  // back to the first base
+  reg_write(ring_reg(0, OffRingCtrl), 32'h0);
+  reg_poll(ring_reg(0, OffRingStatus), 32'hF5, 32'h4, 20_000, "ring 0 disabled and idle");
+  while (mem.reads_outstanding > 0) @(posedge clk);
+  base_taken(0, 1'b0, 32'(desc_base(0)), "first base again");
+  base_taken(0, 1'b1, 32'(desc_base(0) >> 32), "first base again");
+  reg_write(ring_reg(0, OffRingCtrl), 32'h1);
+  mark = base_ar_addrs.size();
+  for (int j = 0; j < 2; j++) submit_scene(0);
+  wait_records(100_000);
+  base_consume();
+  base_reads_from(desc_base(0), 0, mark, "first base again");
+  reg_write(RegIrqEnable, 32'h0);
+  check_rings_done();
+endtask
+
 string meet_test_names[$] = '{
     "meet_timer",
     "meet_rw1c",
@@ -1531,7 +1882,8 @@ string meet_test_names[$] = '{
     "meet_rank_copy",
     "meet_desc_prod",
     "meet_resync",
-    "meet_stream_pair"
+    "meet_stream_pair",
+    "meet_descbase"
 };
 
 `HD_TB_TEST(meet_timer)
@@ -1554,3 +1906,4 @@ string meet_test_names[$] = '{
 `HD_TB_TEST(meet_desc_prod)
 `HD_TB_TEST(meet_resync)
 `HD_TB_TEST(meet_stream_pair)
+`HD_TB_TEST(meet_descbase)
