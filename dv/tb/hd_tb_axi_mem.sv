@@ -217,7 +217,7 @@ module hd_tb_axi_mem #(
         read.addr = req_i.ar.addr;
         read.beats = req_i.ar.len + 1;
         read.sent = 0;
-        read.ready_at = cycle + $urandom_range(latency_max, latency_min);
+        read.ready_at = cycle + read_latency(read.addr);
         read_ids_seen[read.id] = 1'b1;
         reads.push_back(read);
         reads_outstanding++;
@@ -383,5 +383,35 @@ module hd_tb_axi_mem #(
       end
     end
   end
+
+  // fixed read latency over address ranges, ahead of the random latency
+  typedef struct {
+    longint unsigned first;
+    longint unsigned last;
+    int unsigned cycles;
+  } latency_range_t;
+
+  latency_range_t latency_ranges[$];
+
+  function automatic void set_read_latency(longint unsigned addr, longint unsigned bytes,
+                                           int unsigned cycles);
+    latency_range_t range;
+    range.first  = addr;
+    range.last   = addr + bytes - 1;
+    range.cycles = cycles;
+    latency_ranges.push_back(range);
+  endfunction
+
+  function automatic void clear_read_latency();
+    latency_ranges.delete();
+  endfunction
+
+  function automatic int unsigned read_latency(longint unsigned addr);
+    foreach (latency_ranges[i]) begin
+      if (addr >= latency_ranges[i].first && addr <= latency_ranges[i].last)
+        return latency_ranges[i].cycles;
+    end
+    return $urandom_range(latency_max, latency_min);
+  endfunction
 
 endmodule
