@@ -147,14 +147,9 @@ Weaknesses
        test ``throughput``, and ``make throughput SEED=2`` and ``SEED=3``). Any stall
        of the match engine shows directly in the rate.
    * - Random test
-     - ``random`` and ``random_full`` accept either outcome where a skip count
-       already at SKIP_LIMIT fails again, because the stream checks leave open
-       whether that raises the resync source again. ``random_full`` accepts
-       ECC_CORR up to one higher for each poisoned job that names the flipped
-       bank, because the specification does not say whether a poisoned job
-       reads the codebook. Both check angles only of jobs whose scene has a
-       model expectation. ``random_full`` runs the self-test on bank 0 only,
-       so a self-test that meets a reload of its bank is left to
+     - ``random`` and ``random_full`` check angles only of jobs whose scene
+       has a model expectation. ``random_full`` runs the self-test on bank 0
+       only, so a self-test that meets a reload of its bank is left to
        ``selftest``. A hidden counter, data ID or length fault is caught
        object by object only when the fault pair is idle at the header beat
        and the object's other fault shows more than 32 cycles later, and

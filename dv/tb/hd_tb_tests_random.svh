@@ -24,6 +24,11 @@ logic [31:0] sources_seen = '0;
 logic [6:0] prog_expected = '0;
 bit done_expected[4];
 
+// resync raises of the round, as an upper bound on the ones the acknowledging host can see
+int unsigned resync_raises = 0;
+int unsigned resync_seen = 0;
+int unsigned resync_held = 0;
+
 // jobs waiting for the placement worker
 hd_random_job random_queue[$];
 bit random_busy = 0;
@@ -65,6 +70,7 @@ initial begin
     ack_busy = 1;
     reg_read(RegFaultStatus, data);
     sources_seen |= data & SourceMask;
+    if (data[FsE2eResync]) resync_seen++;
     if ((data & SourceMask) != 0) reg_write(RegFaultStatus, data & SourceMask);
     ack_busy = 0;
   end
@@ -373,8 +379,12 @@ function automatic void note_stream(hd_stream_model stream, int code, bit counte
   if (code != 0) note_source(fault_source(code), 1);
   if (counter_fails) note_source(FsE2eCounter, 1);
   if (counter_fails && code != 2) hidden_counter_faults++;
-  if (stream.resync) note_source(FsE2eResync, 1);
-  if (stream.resync_maybe) note_source(FsE2eResync, 0);
+  // a count already at the limit raises nothing again
+  if (stream.resync) begin
+    note_source(FsE2eResync, 1);
+    resync_raises++;
+  end
+  if (stream.resync_maybe) resync_held++;
   stream.resync = 0;
   stream.resync_maybe = 0;
 endfunction
@@ -987,6 +997,11 @@ task automatic random_checkpoint(int round);
   // sticky status
   reg_read(RegFaultStatus, data);
   sources_seen |= data & SourceMask;
+  if (data[FsE2eResync]) resync_seen++;
+  if (resync_seen > resync_raises) begin
+    fail($sformatf(
+         "%s: resync source seen %0d times, %0d raises due", what, resync_seen, resync_raises));
+  end
   if ((sources_definite & ~sources_seen) != 0 || (sources_seen & ~sources_possible) != 0) begin
     fail($sformatf(
          "%s: fault sources %06x, expected %06x and at most %06x",
@@ -999,6 +1014,8 @@ task automatic random_checkpoint(int round);
   reg_check(RegProgError, 32'(prog_expected), 32'h7F, {what, ": PROG_ERROR"});
   $display("random: %s sources %06x, required %06x, allowed %06x, PROG_ERROR %02x", what,
            sources_seen, sources_definite, sources_possible, prog_expected);
+  $display("random: %s resync raises %0d due, %0d seen, %0d failures at the limit", what,
+           resync_raises, resync_seen, resync_held);
   reg_read(RegIrqStatus, data);
   if (irq_error !== data[8] || irq_done !== (data[3:0] != 0)) begin
     fail($sformatf("%s: interrupts %b %b with IRQ_STATUS %03x", what, irq_done, irq_error, data));
@@ -1044,6 +1061,9 @@ task automatic random_checkpoint(int round);
   sources_definite = '0;
   sources_possible = '0;
   sources_seen = '0;
+  resync_raises = 0;
+  resync_seen = 0;
+  resync_held = 0;
   prog_expected = '0;
   for (int r = 0; r < 4; r++) done_expected[r] = 0;
   ack_run = 1;
@@ -1133,16 +1153,16 @@ function automatic void set_fault(hd_random_job job, logic [7:0] fault);
 endfunction
 
 // A single flip in the first word of one codeword, read by the jobs of a stretch of traffic and
-// by the self-test. Whether a job poisoned before the match engine reads its codewords is not
-// specified, so such jobs widen the range.
+// by the self-test. A job poisoned before the match engine reads no codeword, so only the jobs
+// that run and the self-tests that pass are counted. One more job on the bank is given a snapshot
+// CRC fault to show that.
 task automatic ecc_single_event();
   int banks_loaded[$];
   int bank;
   int codeword;
   int address;
   int index;
-  int low = 0;
-  int high = 0;
+  int expected = 0;
   int unsigned passes;
   logic [15:0] first[4];
   logic [31:0] corrected;
@@ -1168,6 +1188,12 @@ task automatic ecc_single_event();
   job.desc.bank = 8'(bank);
   job.content = bank_state[bank];
   place_random(job);
+  job = make_random_job(free_ring(), 1, 0);
+  job.desc.bank = 8'(bank);
+  job.desc.cw_count = 16'(Cfg.BankCodewords);
+  job.scene = null;
+  job.snap_kind = CorruptCrc;
+  place_random(job);
   for (int j = $urandom_range(6, 2); j > 0; j--) place_random(make_random_job(free_ring(), 0, 0));
   repeat ($urandom_range(8000, 1000)) @(posedge clk);
   random_settle();
@@ -1180,24 +1206,19 @@ task automatic ecc_single_event();
           int'(placed.desc.cw_count) <= codeword) begin
         continue;
       end
-      if (placed.fault == FaultNone) low++;
-      if (placed.fault != FaultBankInvalid) high++;
+      if (placed.fault == FaultNone) expected++;
     end
   end
-  if (bank == 0 && cases.scenes[0].cw_count > codeword) begin
-    low += int'(st_passes - passes);
-    high += int'(st_passes - passes);
-  end
+  if (bank == 0 && cases.scenes[0].cw_count > codeword) expected += int'(st_passes - passes);
   reg_read(RegEccCorr, corrected);
-  $display("random: %0d corrected reads, %0d to %0d expected", corrected, low, high);
-  if (int'(corrected) < low || int'(corrected) > high) begin
+  $display("random: %0d corrected reads, %0d expected", corrected, expected);
+  if (int'(corrected) != expected) begin
     fail($sformatf(
-         "single flip in bank %0d word %0d: ECC_CORR %0d, expected %0d to %0d",
+         "single flip in bank %0d word %0d: ECC_CORR %0d, expected %0d",
          bank,
          address,
          corrected,
-         low,
-         high
+         expected
          ));
   end
   reg_check(RegEccUncorr, 32'h0, '1, "ECC_UNCORR after a single flip");
@@ -1205,27 +1226,33 @@ task automatic ecc_single_event();
     reg_check(RegEccLast, ecc_location(bank, address, 0), EccLastMask,
               "ECC_LAST after a single flip");
   end
-  if (low > 0) note_source(FsEccCorr, 1);
-  else if (high > 0) note_source(FsEccCorr, 0);
+  if (expected > 0) note_source(FsEccCorr, 1);
   flip_checked(bank, address, index);
   reg_write(RegEccCorr, 32'h0);
   st_start();
   traffic_hold = 0;
 endtask
 
-// A double flip in one sample of bank 1. Two jobs of one ring are admitted together before the
-// first reaches the match engine, so both are judged on their own reads. A job admitted after the
-// first read finds the bank INVALID until it is reloaded.
+// A double flip in one sample of bank 1, and half the time a single flip in a later codeword.
+// Two jobs of one ring are admitted together before the first reaches the match engine, so both
+// are judged on their own reads. A job that meets the uncorrectable word still reads every
+// codeword it names, and a second job poisoned by its snapshot reads none. A job admitted after
+// the first read finds the bank INVALID until it is reloaded.
 task automatic ecc_double_event();
   int ring = free_ring();
   hd_random_job first_job;
   hd_random_job second_job;
   int codeword;
   int address;
+  int later = -1;
+  int later_address;
   int sample;
   int low_bit;
   int high_bit;
   int poisoned = 1;
+  int corrected = 0;
+  int second_last = -1;
+  logic [31:0] last_location;
   int index;
   longint unsigned start;
 
@@ -1252,18 +1279,40 @@ task automatic ecc_double_event();
   second_job = make_random_job(ring, 1, 0);
   second_job.desc.bank = 8'd1;
   second_job.content = bank_state[1];
-  if (codeword > 0 && $urandom_range(1)) begin
-    second_job.desc.cw_count = 16'($urandom_range(codeword, 1));
-    second_job.scene = null;
-  end
+  case ($urandom_range(
+      2
+  ))
+    0: begin
+      if (codeword > 0) begin
+        second_job.desc.cw_count = 16'($urandom_range(codeword, 1));
+        second_job.scene = null;
+      end
+    end
+    1: begin
+      second_job.desc.cw_count = 16'(Cfg.BankCodewords);
+      second_job.scene = null;
+      second_job.snap_kind = CorruptCrc;
+    end
+    default: ;
+  endcase
   sample   = $urandom_range(Cfg.MatchElems - 1);
   low_bit  = $urandom_range(30);
   high_bit = $urandom_range(31, low_bit + 1);
-  $display("random: double flip in bank 1 word %0d, ring %0d jobs score %0d and %0d codewords",
-           address, ring, first_job.desc.cw_count, second_job.desc.cw_count);
+  if (codeword + 1 < int'(first_job.desc.cw_count) && $urandom_range(1)) begin
+    later = $urandom_range(int'(first_job.desc.cw_count) - 1, codeword + 1);
+  end
+  later_address = later * WordsPerCodeword;
+  $display("random: double flip in bank 1 word %0d, single flip in word %0d", address,
+           later < 0 ? -1 : later_address);
+  $display("random: ring %0d jobs score %0d and %0d codewords", ring, first_job.desc.cw_count,
+           second_job.desc.cw_count);
   check_layout(1, address, bank_state[1] == 1);
   flip_checked(1, address, 32 * sample + low_bit);
   flip_checked(1, address, 32 * sample + high_bit);
+  if (later >= 0) begin
+    check_layout(1, later_address, bank_state[1] == 1);
+    flip_checked(1, later_address, $urandom_range(WordDataBits - 1));
+  end
 
   // both descriptors checked before admission opens, with credits and slots free
   reg_write(RegCtrl, 32'h0);
@@ -1279,11 +1328,25 @@ task automatic ecc_double_event();
          ));
   end
   set_fault(first_job, FaultEccUncorr);
+  if (later >= 0) corrected = 1;
+
+  // the second job reads after the first, so it gives ECC_LAST when it meets a flipped word
   if (second_job.fault == FaultNone && int'(second_job.desc.cw_count) > codeword) begin
     set_fault(second_job, FaultEccUncorr);
     poisoned = 2;
+    second_last = 1;
+    if (later >= 0 && int'(second_job.desc.cw_count) > later) begin
+      corrected++;
+      second_last = 0;
+    end
+  end
+  if (second_last >= 0) begin
+    last_location = ecc_location(1, second_last == 1 ? address : later_address, second_last == 1);
+  end else begin
+    last_location = ecc_location(1, later >= 0 ? later_address : address, later < 0);
   end
   note_source(FsEccUncorr, 1);
+  if (corrected > 0) note_source(FsEccCorr, 1);
   reg_poll(ring_reg(ring, OffRingStatus), 32'hF0, 32'h20, 100_000, "two descriptors prefetched");
   reg_write(RegCtrl, 32'h1);
   wait_admitted(ring, second_job.index);
@@ -1302,12 +1365,14 @@ task automatic ecc_double_event();
     repeat (64) @(posedge clk);
   end
   reg_check(RegEccUncorr, 32'(poisoned), '1, "ECC_UNCORR after a double flip");
-  reg_check(RegEccLast, ecc_location(1, address, 1), EccLastMask, "ECC_LAST after a double flip");
+  reg_check(RegEccCorr, 32'(corrected), '1, "ECC_CORR of the words after a double flip");
+  reg_check(RegEccLast, last_location, EccLastMask, "ECC_LAST after a double flip");
   reg_check(RegBankStatus, 32'h0, 32'hC, "bank 1 INVALID after an uncorrectable word");
   bank_state[1]  = -1;
   bank_stable[1] = 1;
   for (int r = 0; r < 4; r++) bank_named[r][1] = 0;
   reg_write(RegEccUncorr, 32'h0);
+  reg_write(RegEccCorr, 32'h0);
 
   // a later job on bank 1, then a reload under traffic on bank 0, then a job reading the word
   begin
@@ -1322,6 +1387,26 @@ task automatic ecc_double_event();
     job.content   = bank_state[1];
     place_random(job);
   end
+endtask
+
+// Failed snapshots and jobs poisoned at admission on one ring, two more than the skip limit, so
+// the skip count reaches SKIP_LIMIT and then fails twice more while held there. A clean job ends
+// the burst.
+task automatic skip_limit_event();
+  int ring = free_ring();
+  $display("random: skip limit burst on ring %0d", ring);
+  for (int j = snap_stream[ring].skip_limit + 2; j > 0; j--) begin
+    hd_random_job job = make_random_job(ring, 1, 0);
+    if ($urandom_range(2) == 0) begin
+      job.desc = broken_shape(job.misalign);
+      job.config_fault = validate(job.desc, job.misalign);
+      job.scene = null;
+    end else begin
+      job.snap_kind = CorruptCrc;
+    end
+    place_random(job);
+  end
+  place_random(make_random_job(ring, 1, 0));
 endtask
 
 // The record of one job meets an error on every write, so its ring stops. The other rings run on,
@@ -1396,6 +1481,7 @@ task automatic random_run(bit full);
   int engine_rounds[2];
   int rst_round;
   int forced_rounds[3];
+  int skip_round;
   void'($value$plusargs("JOBS=%d", jobs));
   rounds = (jobs + 24) / 25;
   random_trace = $test$plusargs("TRACE");
@@ -1466,6 +1552,7 @@ task automatic random_run(bit full);
   rst_round = $urandom_range(rounds - 2, 1);
   // each new event of random_full runs at least once
   foreach (forced_rounds[i]) forced_rounds[i] = full ? $urandom_range(rounds - 1) : -1;
+  skip_round = $urandom_range(rounds - 1);
   for (int round = 0; round < rounds; round++) begin
     int events = $urandom_range(3, 1);
     random_knobs();
@@ -1482,6 +1569,7 @@ task automatic random_run(bit full);
         if (round == forced_rounds[0]) ecc_single_event();
         if (round == forced_rounds[1]) ecc_double_event();
         if (round == forced_rounds[2]) retry_out_event();
+        if (round == skip_round) skip_limit_event();
         for (int e = 0; e < events; e++) begin
           repeat ($urandom_range(4000, 200)) @(posedge clk);
           case ($urandom_range(
