@@ -211,11 +211,15 @@ throughput  Cycles per record in steady state and worst latency, at read        
             latency 100 to 400 with write back-pressure (2,000 jobs)            DR9                     S pass        S pass
 accuracy    Peak indices and offsets over 2,000 random scenes                   Accuracy                V fail,       V fail,
                                                                                                         S fail        S fail
-random      About 300 jobs mixing use cases 1 to 5 from the seed (see Random    Use cases 1 to 5, DR3,  V pass,       V pass,
-            test)                                                               DR5                     S pass        S pass
-random\_    About 200 jobs as in ``random``, with codebook bit flips, the       Use cases 1, 4 and 5,   V pass,       V pass,
-full        periodic self-test under traffic and record retries that run        self-test, SECDED, DR5  S pass        S pass
+random      About 300 jobs mixing use cases 1 to 5 from the seed (see Random    Use cases 1 to 5, DR3,  V not run,    V not run,
+            test)                                                               DR5                     S not run     S not run
+random\_    About 200 jobs as in ``random``, with codebook bit flips, the       Use cases 1, 4 and 5,   V not run,    V not run,
+full        periodic self-test under traffic and record retries that run        self-test, SECDED, DR5  S not run     S not run
             out (see Random test)
+latency\_   Two target jobs on two rings admitted back to back from idle,       Latency, DR15           not listed    V not run,
+pair        reads of 400 cycles for the first and 100 for the second, write                             S not run
+            back-pressure: each job at most 3,000 cycles from its last
+            snapshot beat to its last record beat (see Latency test)
 format      Inbound flags (codebook loads included), reserved descriptor        Object format, use      V fail,       V fail,
             bytes, the unused bits of snap_addr_hi and bytes after the payload  case 2, DR2, DR3        S pass        S pass
             are ignored, and header bytes changed after the CRC fail it.
@@ -257,7 +261,8 @@ Bit flips through the RAM backdoor (use case 4) and the self-test are tested
 by ``reload`` and ``selftest`` (see Self-test, SECDED and codebook reload),
 and under random traffic by ``random_full``.
 
-Every test of ``dv/tests.txt`` runs on both builds. Sizes that depend on the
+Every test of ``dv/tests.txt`` runs on both builds except ``latency_pair``,
+which runs on the large build only (see Latency test). Sizes that depend on the
 build (slot capacity, the limits of N, Kb, K, L, V and cw_count, the bank
 count and the bus width) are taken from the configuration struct, and scenes
 from the build's own case files.
@@ -641,6 +646,12 @@ round:
 * admission of one ring stopped by clearing its ENABLE, until the ring is
   idle or for a random time, with a new credit meanwhile.
 
+In one round drawn from the seed, one ring gets SKIP_LIMIT + 2 failing jobs in
+a row, each with a snapshot CRC fault or, a third of the time, a shape that
+breaks a rule and is poisoned at admission, and then a clean job. A run
+therefore normally holds a skip count at its limit while objects of the stream
+fail.
+
 One or two engine resets and one ``rst_ni`` fall in rounds drawn from the
 seed, under traffic. Before half of them a record is answered with SLVERR
 three times and the next record of its ring lands first (DR5). The host then
@@ -668,12 +679,15 @@ sources read by the safety manager include every source the round must raise
 and none that it cannot raise. A counter fault behind another fault of the
 same object must raise its source, unless the object failed on an AXI error
 of its header beat, and the header beat of such an object is marked for the
-32-cycle check. A skip count that fails again at its limit may raise the
-resync source but need not, because the stream checks leave open whether
-staying at the limit counts as reaching it. The test then checks PROG_ERROR,
-IRQ_STATUS and the interrupt pins, STATUS, SAFE_STATUS, BANK_STATUS, ECC_CORR,
-ECC_UNCORR, ALIVE_STATUS, DESC_CONS, RING_STATUS, and the reference, valid
-flag and skip count of each descriptor and snapshot stream. The skip count
+32-cycle check. The resync source is due only from the object or skipped job
+that brings a skip count to SKIP_LIMIT, and an object that fails while the
+count is already at the limit must not raise it again. The safety manager
+clears every source it reads, so the number of its reads that find the resync
+source set may not exceed the number of raises due in the round. The test then
+checks PROG_ERROR, IRQ_STATUS and the interrupt pins, STATUS, SAFE_STATUS,
+BANK_STATUS, ECC_CORR, ECC_UNCORR, ALIVE_STATUS, DESC_CONS, RING_STATUS, and
+the reference, valid flag and skip count of each descriptor and snapshot
+stream. The skip count
 does not yet hold the jobs poisoned before their snapshot read. Clean scene jobs are checked against the
 model's exponent and rank, every clean run of a scene on the same bank content
 must give the same record, and a scene that ran on both bank contents must
@@ -719,18 +733,23 @@ seed:
 
 * a single flip of a data or check bit in the first word of one codeword of
   bank 0 or 1, made while the engine is idle, followed by traffic with at
-  least one clean job on that bank. ECC_CORR must count one read for every
-  clean job and every self-test that scores the codeword, plus at most one for
-  every poisoned job that names the bank, since the specification does not
-  say whether such a job reads the codebook. ECC_UNCORR must stay zero and
+  least one clean job on that bank and one job on that bank with a snapshot
+  CRC fault. ECC_CORR must count exactly one read for every clean job and
+  every passing self-test that scores the codeword, and none for a job whose
+  fault code is set before the match engine. ECC_UNCORR must stay zero and
   ECC_LAST must name the word,
-* a double flip in one sample of a bank 1 word. Two clean jobs of one ring on
-  bank 1 are checked before admission opens, so both are admitted before the
-  first reaches the match engine. The first scores the codeword and the second
-  scores it or stops short of it. Exactly the jobs that score it get code
-  0x42, ECC_UNCORR counts them, ECC_LAST names the word and bank 1 reads
-  INVALID. A later job on bank 1 gets 0x41, bank 1 is reloaded while the
-  traffic runs on bank 0, and a job on bank 1 follows the reload,
+* a double flip in one sample of a bank 1 word. Two jobs of one ring on bank
+  1 are checked before admission opens, so both are admitted before the
+  first reaches the match engine. The first scores the codeword. The second
+  scores it, stops short of it, or fails its snapshot CRC and reads no
+  codeword. Half the time a single flip is also made in a later codeword
+  that the first job scores. Exactly the jobs that score the double flip get
+  code 0x42 and ECC_UNCORR counts them. ECC_CORR counts each of them that
+  scores the later codeword, because a job that meets an uncorrectable word
+  still reads every codeword it names. ECC_LAST names the last of the
+  flipped words read, and bank 1 reads INVALID. A later job on bank 1 gets
+  0x41, bank 1 is reloaded while the traffic runs on bank 0, and a job on
+  bank 1 follows the reload,
 * a record answered with an error on each of its RETRY + 1 writes, with up to
   two clean jobs behind it on its ring and slow write responses half the time,
   while the other rings run on. The ring must show STOPPED with ENABLE clear
@@ -747,15 +766,58 @@ large    1 to 5           S pass           46 to 61 s
 =======  ===============  ===============  =============================
 
 These runs were made in the team simulator from a random start state (``SEED=n
-dv/run.sh random_full BUILD poppy``), and their times include the compile.
-``random`` passed at the same time at seeds 1 and 2 (small) and 1 (large). The
-current revision of ``random_full`` has not run in Verilator, because the
-Verilator model took about an hour to build on the loaded machine. The
-revision before the short self-test intervals and the objects with two faults
-passed at seeds 1 to 5 in the small build in Verilator, at 6 to 7 s per seed
-without the build, and ``random`` passed there at seeds 1 to 3. Each new check
-was shown to fail once, on a scratch copy of the testbench with a wrong
-expectation.
+dv/run.sh random_full BUILD poppy``) on the revision before the exact resync and
+ECC counts, and their times include the compile. ``random`` passed at the same
+time at seeds 1 and 2 (small) and 1 (large).
+
+The current revision predicts a single outcome for an object that fails while
+its skip count is at SKIP_LIMIT and for the ECC counts of poisoned jobs, and
+adds the skip-limit burst. Both tests passed in the team simulator from a
+random start state at seeds 1 to 3 on the small build, and at seeds 1 and 2 of
+``random`` and 1 to 3 of ``random_full`` on the large build, in 26 to 101 s
+per run with the compile. This revision has not run in Verilator, because the
+coverage model of the large build was still compiling after an hour on the
+loaded machine. In 10 of these 11 runs objects
+failed while a skip count was held at its limit, and the resync source was
+never seen more often than it was due. Each new check was shown to fail once,
+on a scratch copy of the testbench with a wrong expectation.
+
+Latency test
+------------
+
+``latency_pair`` measures the case in which a job waits longest behind
+another. From idle, two scenes of the case file at the target sizes (N = 16,
+Kb = 8, 32 snapshots, 256 codewords, counter checks on) are placed on rings 0
+and 1 while CTRL.ENABLE is clear. Once both descriptors are prefetched, ENABLE
+is set, so the two jobs are admitted back to back. The ring of priority 6 is
+admitted before the ring of priority 2. Every snapshot read burst of the first
+job is answered 400 cycles after its AR, and every burst of the second job
+after 100 cycles, so the second job's block lands first but its record must
+wait for the first job. AW and W are ready in 60% of the cycles.
+
+The latency of a job runs from the R handshake of the last beat of its
+snapshot block to the W handshake of the last beat of its record, both taken
+from the bus. Each must be at most 3,000 cycles. The test also checks that the
+first job's fetch starts first and that its record ends first. Three pairs run
+with ring 0 first and three with the priorities swapped (``+PAIRS`` sets the
+count), and the engine is idle (STATUS.IDLE, nothing outstanding on the bus)
+before each pair. The records are checked against the model like those of
+every other test.
+
+The small build has no latency target, and it takes an admission credit of 5,
+which adds 256 cycles to its latency, so the test is listed for the large build
+only. On the small build it fails at once.
+
+=================  ==============  ===============  ================
+Simulator          Pairs           First job        Second job
+=================  ==============  ===============  ================
+Team simulator     6, seed 1       2,151 to 2,154   2,956 to 2,960
+=================  ==============  ===============  ================
+
+The figures are in cycles. The team simulator ran from a random start state
+(``SEED=1 dv/run.sh latency_pair large poppy``). The test has not run in
+Verilator (see Random test). Changing the limit to 2,900 cycles on a scratch
+copy of the testbench made every pair fail on its second job.
 
 Results
 -------
