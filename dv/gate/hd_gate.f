@@ -8,5 +8,6 @@ dv/gate/hd_gate_macros.sv
 dv/tb/hd_tb_apb_if.sv
 dv/tb/hd_tb_pkg.sv
 dv/tb/hd_tb_axi_mem.sv
+dv/tb/hd_tb_axi_check.sv
 dv/tb/hd_tb_cover.sv
 dv/tb/tb.sv

@@ -132,6 +132,21 @@ module tb;
       .rsp_o (axi_rsp)
   );
 
+  // bus protocol and the safe-state bus rule
+  logic safe_watch = 1'b0;
+
+  hd_tb_axi_check #(
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) axi_check (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .req_i       (axi_req),
+      .rsp_i       (axi_rsp),
+      .fault_pair_i(fault_pair),
+      .safe_watch_i(safe_watch)
+  );
+
   hd_ref_model model;
   hd_case_file cases;
 
