@@ -98,6 +98,50 @@ module hd_tb_axi_mem #(
   resp_t responses[$];
   logic [DataW-1:0] burst_data[$];
 
+  // holds set by the safety and bus-timeout tests
+  localparam longint unsigned HeldCycle = 64'hFFFF_FFFF_FFFF_FFFF;
+  bit hold_ar_ready = 0;
+  bit hold_aw_ready = 0;
+  bit hold_b = 0;
+  int w_beat_budget = -1;
+  bit hold_read_arm = 0;
+  int hold_read_id = -1;
+  int unsigned hold_read_after = 0;
+  bit held_read_active = 0;
+  logic [3:0] held_read_id = '0;
+  longint unsigned held_read_addr = 0;
+
+  function automatic bit held_read_pending();
+    if (!held_read_active) return 0;
+    foreach (reads[i]) if (reads[i].id == held_read_id && reads[i].addr == held_read_addr) return 1;
+    return 0;
+  endfunction
+
+  // the held read has sent its beats, or all but its last when it is shorter
+  function automatic bit held_read_stopped();
+    if (!held_read_active) return 0;
+    foreach (reads[i]) begin
+      if (reads[i].id == held_read_id && reads[i].addr == held_read_addr)
+        return reads[i].ready_at == HeldCycle;
+    end
+    return 0;
+  endfunction
+
+  function automatic void release_read();
+    foreach (reads[i]) begin
+      if (held_read_active && reads[i].id == held_read_id && reads[i].addr == held_read_addr)
+        reads[i].ready_at = cycle;
+    end
+    held_read_active = 0;
+    hold_read_arm = 0;
+  endfunction
+
+  function automatic void release_b();
+    hold_b = 0;
+    foreach (responses[i]) if (responses[i].ready_at == HeldCycle) responses[i].ready_at = cycle;
+  endfunction
+
+
   function automatic void write_bytes(longint unsigned addr, bytes_t data);
     foreach (data[i]) begin
       longint unsigned byte_addr = addr + longint'(i);
@@ -381,6 +425,29 @@ module hd_tb_axi_mem #(
           end
         end
       end
+
+      // test holds
+      if (hold_ar_ready) rsp_o.ar_ready <= 1'b0;
+      if (hold_aw_ready) rsp_o.aw_ready <= 1'b0;
+      if (w_beat_budget >= 0) begin
+        if (req_i.w_valid && rsp_o.w_ready && w_beat_budget > 0) w_beat_budget--;
+        if (w_beat_budget == 0) rsp_o.w_ready <= 1'b0;
+      end
+      if (hold_read_arm && req_i.ar_valid && rsp_o.ar_ready &&
+          (hold_read_id < 0 || int'(req_i.ar.id) == hold_read_id)) begin
+        hold_read_arm = 0;
+        held_read_active = 1;
+        held_read_id = req_i.ar.id;
+        held_read_addr = req_i.ar.addr;
+      end
+      if (held_read_active) begin
+        foreach (reads[i]) begin
+          if (reads[i].id == held_read_id && reads[i].addr == held_read_addr &&
+              (reads[i].sent >= hold_read_after || reads[i].sent + 1 >= reads[i].beats))
+            reads[i].ready_at = HeldCycle;
+        end
+      end
+      if (hold_b) foreach (responses[i]) responses[i].ready_at = HeldCycle;
     end
   end
 
