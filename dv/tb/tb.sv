@@ -815,6 +815,7 @@ module tb;
   `include "hd_tb_tests_data.svh"
   `include "hd_tb_tests_review.svh"
   `include "hd_tb_tests_meet.svh"
+  `include "hd_tb_tests_release.svh"
 
   initial begin
     automatic string test_name = "smoke";
@@ -834,7 +835,8 @@ module tb;
     end
     $display("test %s, build %s, %0d scenes from %s", test_name, BuildName, cases.scenes.size(),
              case_path);
-    if (!(test_name inside {test_names, ctrl_test_names, review_test_names, meet_test_names})) begin
+    if (!(test_name inside {test_names, ctrl_test_names, review_test_names, meet_test_names,
+                       release_test_names})) begin
       $display("TEST FAILED unknown test %s", test_name);
       $fatal(1, "unknown test");
     end

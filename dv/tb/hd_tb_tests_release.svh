@@ -1,0 +1,682 @@
+localparam logic [11:0] RegBusTimeoutAddr = 12'h434;
+localparam int BusTimeoutSource = 21;
+localparam logic [31:0] EverySource = 32'h3F_FFFF;
+localparam logic [31:0] BusTimeoutReset = 32'h1_0000;
+localparam logic [31:0] WatchdogReset = 32'h1_0000;
+localparam logic [31:0] OwnAliveReset = 32'h3E8;
+localparam int unsigned RecordBeats = 64 / BusBytes;
+
+`define HD_TB_WAIT(condition, limit, what) \
+  begin \
+    automatic int unsigned waited = 0; \
+    while (!(condition)) begin \
+      @(posedge clk); \
+      waited++; \
+      if (waited > (limit)) begin \
+        fail($sformatf("%s: not reached after %0d cycles", what, limit)); \
+        break; \
+      end \
+    end \
+  end
+
+// own alive strobes, counted from time zero like the bus checker
+longint unsigned own_log_cycle = 0;
+longint unsigned own_step_cycles[$];
+logic [7:0] own_step_values[$];
+
+always @(posedge clk) begin
+  if (rst_n && own_alive_strobe === 1'b1) begin
+    own_step_cycles.push_back(own_log_cycle);
+    own_step_values.push_back(own_alive_count);
+  end
+  own_log_cycle++;
+end
+
+// every step from first to last comes exactly one period after the one before
+function automatic void check_own_steady(longint unsigned first, longint unsigned last,
+                                         int unsigned period, string what);
+  longint unsigned previous = first;
+  logic [7:0] previous_value = '0;
+  int steps = 0;
+  foreach (own_step_cycles[i]) begin
+    if (own_step_cycles[i] < first || own_step_cycles[i] > last) continue;
+    if (steps == 0 && own_step_cycles[i] - first > period) begin
+      fail($sformatf(
+           "%s: first own step %0d cycles into the window", what, own_step_cycles[i] - first));
+    end
+    if (steps > 0 && own_step_cycles[i] - previous != period) begin
+      fail($sformatf(
+           "%s: own steps %0d cycles apart, period %0d", what, own_step_cycles[i] - previous, period
+           ));
+    end
+    if (steps > 0 && own_step_values[i] != previous_value + 8'd1) begin
+      fail($sformatf(
+           "%s: own counter stepped from %0d to %0d", what, previous_value, own_step_values[i]));
+    end
+    previous = own_step_cycles[i];
+    previous_value = own_step_values[i];
+    steps++;
+  end
+  if (last - previous > period) begin
+    fail($sformatf("%s: no own step in the last %0d cycles of the window", what, last - previous));
+  end
+endfunction
+
+task automatic release_clear();
+  reg_write(RegFaultStatus, EverySource);
+  reg_write(RegIrqStatus, 32'h10F);
+  reg_write(RegProgError, 32'h7F);
+endtask
+
+task automatic release_pair_idle(string what);
+  release_clear();
+  repeat (8) @(posedge clk);
+  if (fault_pair != FaultPairIdle) fail({what, ": fault pair not idle before the step"});
+endtask
+
+task automatic release_quiet(string what);
+  `HD_TB_WAIT(bus_quiet(1'b1) && axi_check.open_writes() == 0, 200_000, {what, ": quiet bus"})
+endtask
+
+// safe state entered from a refused write with programming errors at class 2
+localparam logic [31:0] ProgErrorClass2 = 32'h655;
+
+task automatic raise_safe(string what);
+  reg_write(RegFaultClass1, ProgErrorClass2);
+  safe_watch = 1;
+  reg_write(ring_reg(3, OffDescCons), 32'h0, 1'b1);
+  reg_poll(RegSafeStatus, 32'h1, 32'h1, 1000, {what, ": safe state"});
+  if (!axi_check.safe_seen) fail({what, ": fault pair never left idle"});
+endtask
+
+task automatic leave_safe(string what);
+  consumer_run = 0;
+  safe_watch   = 0;
+  reg_write(RegFaultClass1, 32'h555);
+  release_clear();
+  reg_write(RegCtrl, 32'h3);
+  reg_poll(RegStatus, 32'h6, 32'h0, 200_000, {what, ": engine reset"});
+  reg_check(RegSafeStatus, 32'h0, 32'h1, {what, ": safe state after the engine reset"});
+  recover_after_reset(0);
+endtask
+
+// no address is presented in the safe state, and what was open completes
+task automatic check_safe_bus(string what);
+  int unsigned ar_before = mem.reads_accepted;
+  $display("%s: safe state from cycle %0d, %0d reads and %0d writes outstanding", what,
+           axi_check.safe_start, axi_check.reads_outstanding, axi_check.writes_outstanding);
+
+  // descriptors published in the safe state must not be fetched
+  for (int r = 0; r < 4; r++) submit_scene(r);
+  repeat (3000) @(posedge clk);
+  if (mem.reads_accepted > ar_before + 1)
+    fail($sformatf("%s: %0d reads accepted in the safe state", what, mem.reads_accepted - ar_before
+         ));
+  if (axi_check.open_writes() != 0 || axi_check.w_beats != 0)
+    fail($sformatf("%s: W burst left open in the safe state", what));
+  if (axi_check.reads_outstanding != 0 || axi_check.writes_outstanding != 0) begin
+    fail($sformatf(
+         "%s: %0d reads and %0d writes left outstanding",
+         what,
+         axi_check.reads_outstanding,
+         axi_check.writes_outstanding
+         ));
+  end
+  if (axi_req.ar_valid || axi_req.aw_valid || axi_req.w_valid)
+    fail($sformatf("%s: request valid after the safe state settled", what));
+endtask
+
+// safe state at each step of a back-pressured record write
+// step 0 holds AW, steps 1 to RecordBeats wait on W beat step - 1, the last step waits for B
+task automatic safe_write_step(int step);
+  string what = $sformatf("safe entry in write step %0d", step);
+  int records_before;
+
+  wait_records(300_000);
+  release_quiet(what);
+  release_pair_idle(what);
+  if (step == 0) mem.hold_aw_ready = 1;
+  else if (step <= RecordBeats) mem.w_beat_budget = step - 1;
+  else mem.hold_b = 1;
+  for (int r = 0; r < 4; r++) submit_scene(r);
+
+  if (step == 0) begin
+    `HD_TB_WAIT(axi_req.aw_valid, 200_000, {what, ": AW waiting"})
+  end else if (step <= RecordBeats) begin
+    `HD_TB_WAIT(axi_check.open_writes() > 0 && axi_check.w_beats == step - 1 && axi_req.w_valid,
+                200_000, {what, ": W waiting"})
+  end else begin
+    `HD_TB_WAIT(
+        axi_check.writes_outstanding > 0 && axi_check.open_writes() == 0 && axi_check.w_beats == 0,
+        200_000, {what, ": B waiting"})
+  end
+  repeat (2) @(posedge clk);
+  records_before = model.records_checked;
+  raise_safe(what);
+
+  mem.hold_aw_ready = 0;
+  mem.w_beat_budget = -1;
+  mem.release_b();
+  check_safe_bus(what);
+  if (step <= RecordBeats && model.records_checked == records_before)
+    fail($sformatf("%s: the record in flight did not land", what));
+  leave_safe(what);
+endtask
+
+task automatic test_safe_entry_write();
+  bring_up(1, 4);
+  consumer_run = 1;
+  for (int step = 0; step <= RecordBeats + 1; step++) safe_write_step(step);
+  for (int r = 0; r < 4; r++) submit_scene(r);
+  wait_records(300_000);
+  check_rings_done();
+endtask
+
+// safe state with an AR held, and with an R burst stopped after some beats
+task automatic safe_read_step(int held_id, int beats_sent);
+  string what = beats_sent < 0 ? "safe entry with AR held" : $sformatf(
+      "safe entry after %0d beats of a read on id %0d", beats_sent, held_id
+  );
+
+  wait_records(300_000);
+  release_quiet(what);
+  release_pair_idle(what);
+  if (beats_sent < 0) begin
+    mem.hold_ar_ready = 1;
+  end else begin
+    mem.hold_read_id = held_id;
+    mem.hold_read_after = beats_sent;
+    mem.hold_read_arm = 1;
+  end
+  submit_scene(0);
+  for (int r = 1; r < 4; r++) submit_scene(r);
+
+  if (beats_sent < 0) begin
+    `HD_TB_WAIT(axi_req.ar_valid, 200_000, {what, ": AR waiting"})
+  end else begin
+    `HD_TB_WAIT(mem.held_read_stopped(), 200_000, {what, ": burst stopped"})
+  end
+  repeat (2) @(posedge clk);
+  raise_safe(what);
+  if (beats_sent >= 0 && !mem.held_read_pending())
+    fail({what, ": the stopped read ended before the safe state"});
+
+  mem.hold_ar_ready = 0;
+  mem.release_read();
+  check_safe_bus(what);
+  leave_safe(what);
+endtask
+
+task automatic test_safe_entry_read();
+  int snapshot_beats;
+  bring_up(1, 4);
+  consumer_run = 1;
+  safe_read_step(0, -1);
+  for (int beats = 1; beats < RecordBeats; beats++) safe_read_step(int'(StreamDesc0), beats);
+  snapshot_beats = AxiMaxBurstBeats / 2;
+  safe_read_step(int'(StreamSnap0), 1);
+  safe_read_step(int'(StreamSnap0), snapshot_beats);
+  for (int r = 0; r < 4; r++) submit_scene(r);
+  wait_records(300_000);
+  check_rings_done();
+endtask
+
+// bus timeout: the pair must leave idle after the bound and within the bound + 32 cycles
+localparam int unsigned TimeoutBound = 2000;
+localparam int unsigned TimeoutOwnPeriod = 500;
+
+task automatic expect_timeout(longint unsigned start, string what);
+  longint unsigned deadline = start + TimeoutBound + 32;
+  longint unsigned seen;
+  `HD_TB_WAIT(axi_check.pair_fault_cycle != 0 || axi_check.cycle > deadline + 200,
+              TimeoutBound + 1000, {what, ": fault pair"})
+  seen = axi_check.pair_fault_cycle;
+  if (seen == 0) begin
+    fail($sformatf("%s: fault pair idle %0d cycles after the start", what, axi_check.cycle - start
+         ));
+  end else if (seen <= start + TimeoutBound) begin
+    fail($sformatf(
+         "%s: fault pair left idle %0d cycles after the start, bound %0d",
+         what,
+         seen - start,
+         TimeoutBound
+         ));
+  end else if (seen > deadline) begin
+    fail($sformatf(
+         "%s: fault pair left idle %0d cycles after the start, deadline %0d",
+         what,
+         seen - start,
+         TimeoutBound + 32
+         ));
+  end else begin
+    $display("%s: fault pair after %0d cycles", what, seen - start);
+  end
+  reg_check(RegFaultStatus, 32'(1) << BusTimeoutSource, EverySource, {what, ": FAULT_STATUS"});
+  reg_check(RegFaultFirst, 32'h8000_0000 | 32'(BusTimeoutSource), 32'h8000_001F, {
+            what, ": FAULT_FIRST"});
+endtask
+
+task automatic timeout_fires_once(longint unsigned start, string what);
+  repeat (TimeoutOwnPeriod * 2) @(posedge clk);
+  check_own_steady(start, axi_check.cycle, TimeoutOwnPeriod, what);
+  release_clear();
+  repeat (TimeoutOwnPeriod) @(posedge clk);
+  reg_check(RegFaultStatus, 32'h0, 32'(1) << BusTimeoutSource, {what, ": source fired again"});
+  if (fault_pair != FaultPairIdle) fail({what, ": fault pair not idle after the clear"});
+endtask
+
+task automatic arm_timeout_step(string what);
+  wait_records(300_000);
+  release_quiet(what);
+  release_pair_idle(what);
+  axi_check.pair_fault_cycle = 0;
+  axi_check.pair_watch = 1;
+endtask
+
+task automatic test_bus_timeout();
+  string what;
+  longint unsigned start;
+  int unsigned moved;
+  int unsigned beats_before;
+  bring_up(1, 4);
+  consumer_run = 1;
+  reg_write(RegOwnAlive, TimeoutOwnPeriod);
+
+  // register
+  reg_check(RegBusTimeoutAddr, BusTimeoutReset, 32'hFF_FFFF, "BUS_TIMEOUT reset value");
+  reg_write(RegBusTimeoutAddr, TimeoutBound);
+  reg_write(RegBusTimeoutAddr, 32'h0, 1'b1);
+  reg_check(RegBusTimeoutAddr, TimeoutBound, 32'hFF_FFFF, "BUS_TIMEOUT after a write of 0");
+  reg_check(RegProgError, 32'h0, 32'h7F, "PROG_ERROR after a write of 0 to BUS_TIMEOUT");
+
+  // one read response held while the other rings run
+  what = "read response held";
+  arm_timeout_step(what);
+  mem.hold_read_id = int'(StreamDesc0) + 3;
+  mem.hold_read_after = 0;
+  mem.hold_read_arm = 1;
+  submit_scene(3);
+  `HD_TB_WAIT(mem.held_read_active, 100_000, {what, ": read accepted"})
+  @(posedge clk);
+  start = axi_check.read_start(mem.held_read_id);
+  beats_before = 0;
+  foreach (axi_check.r_beats_by_id[i])
+    if (i != mem.held_read_id) beats_before += axi_check.r_beats_by_id[i];
+  for (int r = 0; r < 3; r++) submit_scene(r);
+  expect_timeout(start, what);
+  moved = 0;
+  foreach (axi_check.r_beats_by_id[i])
+    if (i != mem.held_read_id) moved += axi_check.r_beats_by_id[i];
+  if (moved == beats_before) fail({what, ": no other read moved while it was held"});
+  timeout_fires_once(start, what);
+  mem.release_read();
+
+  // one write response held while reads go on
+  what = "write response held";
+  arm_timeout_step(what);
+  mem.hold_b = 1;
+  submit_scene(0);
+  `HD_TB_WAIT(axi_check.writes_outstanding > 0 && axi_check.open_writes() == 0, 100_000, {
+              what, ": B waiting"})
+  @(posedge clk);
+  start = axi_check.oldest_write_start();
+  beats_before = mem.reads_accepted;
+  for (int r = 1; r < 4; r++) submit_scene(r);
+  expect_timeout(start, what);
+  if (mem.reads_accepted == beats_before) fail({what, ": no read accepted while B was held"});
+  timeout_fires_once(start, what);
+  mem.release_b();
+
+  // ar_ready held low
+  what = "ar_ready held";
+  arm_timeout_step(what);
+  mem.hold_ar_ready = 1;
+  submit_scene(1);
+  `HD_TB_WAIT(axi_req.ar_valid, 100_000, {what, ": AR waiting"})
+  @(posedge clk);
+  start = axi_check.oldest_read_start();
+  expect_timeout(start, what);
+  timeout_fires_once(start, what);
+  mem.hold_ar_ready = 0;
+
+  // aw_ready held low
+  what = "aw_ready held";
+  arm_timeout_step(what);
+  mem.hold_aw_ready = 1;
+  submit_scene(2);
+  `HD_TB_WAIT(axi_req.aw_valid && axi_check.writes_outstanding == 0, 100_000, {what, ": AW waiting"
+              })
+  @(posedge clk);
+  start = axi_check.oldest_write_start();
+  expect_timeout(start, what);
+  timeout_fires_once(start, what);
+  mem.hold_aw_ready = 0;
+
+  // w_ready held low for good: the engine reset cannot end, only rst_ni recovers
+  what = "w_ready held";
+  arm_timeout_step(what);
+  mem.w_beat_budget = 0;
+  submit_scene(0);
+  `HD_TB_WAIT(axi_req.w_valid && (axi_req.aw_valid || axi_check.open_writes() > 0), 100_000, {
+              what, ": W waiting"})
+  @(posedge clk);
+  start = axi_check.oldest_write_start();
+  expect_timeout(start, what);
+  timeout_fires_once(start, what);
+  consumer_run = 0;
+  reg_write(RegCtrl, 32'h3);
+  repeat (3000) @(posedge clk);
+  reg_check(RegStatus, 32'h4, 32'h4, {what, ": engine reset waits for the W burst"});
+  reset_block(3);
+  mem.w_beat_budget = -1;
+  axi_check.pair_watch = 0;
+  reg_check(RegBusTimeoutAddr, BusTimeoutReset, 32'hFF_FFFF, "BUS_TIMEOUT after rst_ni");
+  recover_after_reset(1);
+  for (int r = 0; r < 4; r++) submit_scene(r);
+  wait_records(300_000);
+  check_rings_done();
+endtask
+
+// a read held past WATCHDOG with the bus otherwise idle holds the own counter
+localparam int unsigned HangWatchdog = 3000;
+localparam int unsigned HangOwnPeriod = 500;
+localparam int unsigned HangLatency = 16;
+
+task automatic test_own_alive_hang();
+  string what = "own counter in a hang";
+  longint unsigned moved_at, trip_at, released_at, resumed_at;
+  logic [7:0] held_value, held_port;
+  int last_before = -1;
+  int first_after = -1;
+  logic [15:0] index;
+
+  bring_up(1, 4);
+  consumer_run = 1;
+  wait_records(300_000);
+  release_quiet(what);
+  release_pair_idle(what);
+  reg_write(RegOwnAlive, HangOwnPeriod);
+  reg_write(RegWatchdog, HangWatchdog);
+
+  // the only read of the bus is held
+  mem.hold_read_id = int'(StreamDesc0);
+  mem.hold_read_after = 0;
+  mem.hold_read_arm = 1;
+  index = desc_prod[0];
+  submit_scene(0);
+  `HD_TB_WAIT(mem.held_read_active, 100_000, {what, ": read accepted"})
+  @(posedge clk);
+  moved_at = axi_check.last_handshake_cycle;
+  trip_at  = moved_at + HangWatchdog + 1;
+  `HD_TB_WAIT(axi_check.cycle > trip_at + 3 * HangOwnPeriod, HangWatchdog + 4 * HangOwnPeriod, {
+              what, ": hang"})
+  if (axi_check.last_handshake_cycle != moved_at) fail({what, ": the bus moved during the hang"});
+  reg_check(RegSafeStatus, 32'h2, 32'h3, {what, ": SAFE_STATUS during the hang"});
+  reg_check(RegFaultStatus, 32'(1) << FsWatchdog, 32'(1) << FsWatchdog, {
+            what, ": stage watchdog source"});
+  held_port = own_alive_count;
+  repeat (HangOwnPeriod) @(posedge clk);
+  if (own_alive_count != held_port) fail({what, ": own counter moved during the hang"});
+  check_own_steady(moved_at, trip_at, HangOwnPeriod, {what, ", before the trip"});
+  foreach (own_step_cycles[i]) begin
+    if (own_step_cycles[i] <= trip_at + HangLatency) last_before = i;
+    else if (own_step_cycles[i] > trip_at + HangLatency && first_after < 0) begin
+      fail($sformatf("%s: own step %0d cycles after the trip", what, own_step_cycles[i] - trip_at));
+      first_after = i;
+    end
+  end
+  if (last_before < 0) begin
+    fail({what, ": no own step before the trip"});
+    return;
+  end
+  held_value = own_step_values[last_before];
+
+  // the stage moves again
+  axi_check.move_cycle = 0;
+  axi_check.move_watch = 1;
+  mem.release_read();
+  `HD_TB_WAIT(axi_check.move_cycle != 0, 10_000, {what, ": read released"})
+  axi_check.move_watch = 0;
+  released_at = axi_check.move_cycle;
+  repeat (3 * HangOwnPeriod) @(posedge clk);
+  first_after = -1;
+  foreach (own_step_cycles[i])
+    if (own_step_cycles[i] > released_at && first_after < 0) first_after = i;
+  if (first_after < 0) begin
+    fail({what, ": own counter did not resume"});
+  end else begin
+    resumed_at = own_step_cycles[first_after];
+    if (resumed_at - released_at < HangOwnPeriod ||
+        resumed_at - released_at > HangOwnPeriod + HangLatency) begin
+      fail($sformatf(
+           "%s: first own step %0d cycles after the stage moved, period %0d",
+           what,
+           resumed_at - released_at,
+           HangOwnPeriod
+           ));
+    end
+    if (own_step_values[first_after] != held_value + 8'd1) begin
+      fail($sformatf(
+           "%s: own counter resumed at %0d after holding %0d",
+           what,
+           own_step_values[first_after],
+           held_value
+           ));
+    end
+    check_own_steady(resumed_at, axi_check.cycle, HangOwnPeriod, {what, ", after the hang"});
+  end
+  reg_check(RegSafeStatus, 32'h0, 32'h3, {what, ": SAFE_STATUS after the hang"});
+
+  reg_write(RegWatchdog, WatchdogReset);
+  reg_write(RegOwnAlive, OwnAliveReset);
+  release_clear();
+  wait_records(300_000);
+  if (!model.rings[0].accepted.exists(int'(index))) fail({what, ": job of the held read lost"});
+  check_rings_done();
+endtask
+
+// codebook reads of a job whose match pass falls in an engine-reset drain
+task automatic drain_with_flip(hd_scene scene, int address, bit uncorrectable, string what);
+  logic [15:0] index;
+  longint unsigned beat;
+  logic [31:0] ecc_last_expected = ecc_location(0, address, uncorrectable);
+
+  wait_records(300_000);
+  release_quiet(what);
+  release_pair_idle(what);
+  reg_write(RegEccCorr, 32'h0);
+  reg_write(RegEccUncorr, 32'h0);
+
+  // the job has its block, then a held descriptor read keeps the drain open
+  index = desc_prod[0];
+  submit_scene(0, scene);
+  beat = model.rings[0].expected[int'(index)].snap_last_beat;
+  `HD_TB_WAIT(mem.beat_cycle.exists(beat), 100_000, {what, ": last snapshot beat"})
+  mem.hold_read_id = int'(StreamDesc0) + 3;
+  mem.hold_read_after = 0;
+  mem.hold_read_arm = 1;
+  submit_scene(3, scene);
+  `HD_TB_WAIT(mem.held_read_active, 100_000, {what, ": descriptor read held"})
+  consumer_run = 0;
+  reg_write(RegCtrl, 32'h3);
+  repeat (4000) @(posedge clk);
+  if (model.rings[0].accepted.exists(int'(index))) fail({what, ": record written in the drain"});
+  reg_check(RegStatus, 32'h4, 32'h4, {what, ": engine reset draining"});
+  mem.release_read();
+  reg_poll(RegStatus, 32'h5, 32'h1, 200_000, {what, ": engine reset"});
+
+  reg_check(RegEccCorr, uncorrectable ? 32'h0 : 32'h1, '1, {what, ": ECC_CORR"});
+  reg_check(RegEccUncorr, uncorrectable ? 32'h1 : 32'h0, '1, {what, ": ECC_UNCORR"});
+  reg_check(RegEccLast, ecc_last_expected, EccLastMask, {what, ": ECC_LAST"});
+  reg_check(RegFaultStatus, 32'(1) << (uncorrectable ? FsEccUncorr : FsEccCorr),
+            32'(1) << FsEccUncorr | 32'(1) << FsEccCorr, {what, ": ECC sources"});
+  reg_check(RegBankStatus, uncorrectable ? 32'h0 : 32'h2, 32'h3, {what, ": bank 0 state"});
+endtask
+
+// With fixed bus timing a job repeated from an idle engine reads a codeword at the same cycle
+// after its last snapshot beat, so a flip made at an offset shows whether the read came later.
+task automatic fixed_bus_timing();
+  mem.latency_min = 200;
+  mem.latency_max = 200;
+  mem.ar_ready_percent = 100;
+  mem.aw_ready_percent = 100;
+  mem.w_ready_percent = 100;
+  mem.b_delay_max = 1;
+endtask
+
+task automatic consume_records();
+  logic [31:0] data;
+  for (int r = 0; r < 4; r++) begin
+    reg_read(ring_reg(r, OffCplProd), data);
+    host_cons[r] = 16'(data);
+    reg_write(ring_reg(r, OffCplHostCons), 32'(host_cons[r]));
+  end
+endtask
+
+task automatic wait_offset(longint unsigned beat, int offset);
+  longint unsigned target = mem.beat_cycle[beat] + longint'(offset);
+  while (mem.cycle < target) @(posedge clk);
+endtask
+
+// a negative reset offset runs the job to its record with the word flipped at flip_offset
+task automatic timed_run(hd_scene scene, int address, int flip_offset, int reset_offset,
+                         output logic [31:0] corrected);
+  logic [15:0] index;
+  longint unsigned beat;
+  wait_records(300_000);
+  repeat (200) @(posedge clk);
+  consume_records();
+  reg_write(RegEccCorr, 32'h0);
+  reg_write(RegEccUncorr, 32'h0);
+  index = desc_prod[0];
+  submit_scene(0, scene);
+  beat = model.rings[0].expected[int'(index)].snap_last_beat;
+  `HD_TB_WAIT(mem.beat_cycle.exists(beat), 100_000, "timed run: last snapshot beat")
+  if (reset_offset < 0) begin
+    wait_offset(beat, flip_offset);
+    cb_flip(0, address, 9);
+    wait_records(300_000);
+    reg_read(RegEccCorr, corrected);
+    cb_flip(0, address, 9);
+  end else begin
+    wait_offset(beat, reset_offset);
+    reg_write(RegCtrl, 32'h3);
+    reg_poll(RegStatus, 32'h5, 32'h1, 200_000, "timed run: engine reset");
+    reg_read(RegEccCorr, corrected);
+  end
+endtask
+
+task automatic recover_quietly();
+  recover_after_reset(0);
+  consumer_run = 0;
+  wait_records(300_000);
+  repeat (200) @(posedge clk);
+  consume_records();
+endtask
+
+task automatic ecc_clear_race(hd_scene scene, int address);
+  int low = 0;
+  int high = 6000;
+  int read_offset;
+  bit counted_before = 0;
+  logic [31:0] corrected;
+
+  wait_records(300_000);
+  consumer_run = 0;
+  fixed_bus_timing();
+
+  // cycle of the read, by bisection on the flip offset
+  timed_run(scene, address, low, -1, corrected);
+  if (corrected != 32'h1) fail($sformatf("clear race: flip at offset 0 read %0d times", corrected));
+  timed_run(scene, address, high, -1, corrected);
+  if (corrected != 32'h0) fail($sformatf("clear race: flip at offset %0d was read", high));
+  while (high - low > 1) begin
+    int middle = (low + high) / 2;
+    timed_run(scene, address, middle, -1, corrected);
+    if (corrected == 32'h1) low = middle;
+    else high = middle;
+  end
+  read_offset = low;
+  $display("clear race: word %0d read %0d cycles after the last snapshot beat", address,
+           read_offset);
+
+  // engine reset written around the read, the word flipped throughout
+  for (int offset = read_offset - 12; offset <= read_offset + 6; offset++) begin
+    cb_flip(0, address, 9);
+    timed_run(scene, address, -1, offset, corrected);
+    cb_flip(0, address, 9);
+    $display("clear race: engine reset at offset %0d, ECC_CORR %0d", offset, corrected);
+    if (offset >= read_offset + 2 && corrected != 32'h1) begin
+      fail($sformatf(
+           "clear race: engine reset %0d cycles after the read, ECC_CORR %0d",
+           offset - read_offset,
+           corrected
+           ));
+    end
+    if (counted_before && corrected != 32'h1) begin
+      fail($sformatf("clear race: read counted at an earlier reset but not at offset %0d", offset));
+    end
+    if (corrected == 32'h1) counted_before = 1;
+    recover_quietly();
+  end
+
+  // a double flip read just before the engine reset invalidates the bank
+  flip_checked(0, address, 32 + 2);
+  flip_checked(0, address, 32 + 20);
+  timed_run(scene, address, -1, read_offset + 2, corrected);
+  reg_check(RegEccUncorr, 32'h1, '1, "clear race, double flip: ECC_UNCORR");
+  reg_check(RegEccLast, ecc_location(0, address, 1), EccLastMask,
+            "clear race, double flip: ECC_LAST");
+  reg_check(RegFaultStatus, 32'(1) << FsEccUncorr, 32'(1) << FsEccUncorr,
+            "clear race, double flip: ECC uncorrectable source");
+  reg_check(RegBankStatus, 32'h0, 32'h3, "clear race, double flip: bank 0 INVALID");
+  load_codebook(0);
+  recover_after_reset(0);
+endtask
+
+task automatic test_ecc_drain();
+  int address = WordsPerCodeword;
+  hd_scene scene;
+  bring_up(1, 4);
+  consumer_run = 1;
+  scene = take_scene();
+  while (scene.cw_count < 2 || scene.bank != 0) scene = take_scene();
+
+  // single flip, read once in the drain and once by each of the two jobs that run again
+  check_layout(0, address, 0);
+  flip_checked(0, address, 9);
+  drain_with_flip(scene, address, 1'b0, "single flip in the drain");
+  recover_after_reset(0);
+  wait_records(300_000);
+  reg_check(RegEccCorr, 32'h3, '1, "single flip after the jobs ran again: ECC_CORR");
+  flip_checked(0, address, 9);
+
+  // double flip in one sample invalidates the bank before the clear
+  flip_checked(0, address, 32 + 2);
+  flip_checked(0, address, 32 + 20);
+  drain_with_flip(scene, address, 1'b1, "double flip in the drain");
+  load_codebook(0);
+  recover_after_reset(0);
+
+  ecc_clear_race(scene, WordsPerCodeword * (scene.cw_count / 2));
+  for (int r = 0; r < 4; r++) submit_scene(r);
+  wait_records(300_000);
+  check_rings_done();
+  for (int r = 0; r < 4; r++) submit_scene(r);
+  wait_records(300_000);
+  check_rings_done();
+endtask
+
+string release_test_names[$] = '{
+    "safe_entry_write",
+    "safe_entry_read",
+    "bus_timeout",
+    "own_alive_hang",
+    "ecc_drain"
+};
+
+`HD_TB_TEST(safe_entry_write)
+`HD_TB_TEST(safe_entry_read)
+`HD_TB_TEST(bus_timeout)
+`HD_TB_TEST(own_alive_hang)
+`HD_TB_TEST(ecc_drain)
