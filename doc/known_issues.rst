@@ -29,6 +29,19 @@ Failing tests
        ring is outstanding.
    * - ``meet_ringsize-large``
      - As ``meet_ringsize-small``.
+   * - ``bus_timeout-small``
+     - The RTL has no BUS_TIMEOUT register (0x434 answers with ``pslverr``)
+       and no bus timeout source (21), so no held transaction moves the fault
+       pair.
+   * - ``bus_timeout-large``
+     - As ``bus_timeout-small``.
+   * - ``own_alive_hang-small``
+     - After a stage watchdog hang ends because the held read completes and
+       the job runs on, the own alive counter does not step again within
+       three periods and SAFE_STATUS[1] stays set, where the specification
+       resumes the counter one OWN_ALIVE period after the stage moves.
+   * - ``own_alive_hang-large``
+     - As ``own_alive_hang-small``.
 
 Missed targets
 --------------

@@ -603,6 +603,98 @@ meet_stream_pair    Two descriptors of ring 0 read back to back, with the second
                     for the second), and a CRC failure (0x11) and a good one
 ==================  ==============================================================  ============  ============
 
+Safety and bus tests
+--------------------
+
+The protocol checker ``dv/tb/hd_tb_axi_check.sv`` watches the AXI port in
+every top-level test. Its assertions require that AR, AW and each W beat keep
+their valid and payload until accepted, and it pairs every accepted AW with a
+W burst of exactly its length ending in ``w_last``. While a test holds the
+engine in the safe state, it also requires that no address is newly presented
+(``ar_valid`` or ``aw_valid`` rising, or staying high after a handshake) and
+that ``r_ready`` and ``b_ready`` are high while reads or writes are
+outstanding. The safe state is visible at the ports only through the fault
+pair, so the checker takes it to begin in the cycle before the pair first
+leaves idle after the test raised a class-2 source. The specification enters
+the safe state in the cycle after the event and moves the pair two cycles
+after it. The watch ends when the test writes CTRL.ENG_RESET or asserts
+``rst_ni``. The checker was seen to fail on a trial run in which the
+source was left at class 1, so that the engine kept fetching while watched.
+With the checker in place, these existing tests were run once in the team
+simulator on the small build and passed: ``smoke``, ``frame``, ``reset``,
+``safe``, ``stray``, ``e2e``, ``slverr``, ``classes``,
+``review_stray_clear``, ``meet_engreset_safe``, ``ctrl_engreset``,
+``ctrl_watchdog`` and ``meet_watchdog``. The other tests have not yet run
+with it.
+
+The tests live in ``dv/tb/hd_tb_tests_release.svh`` and raise the safe state
+with a refused DESC_CONS write while programming errors are at class 2. The
+memory model holds a read response, the write responses, ``ar_ready``,
+``aw_ready`` or ``w_ready`` on request, or stops a read burst after a given
+beat. The results are of seed 1 on the RTL of 58ac3b5, in Verilator with the
+coverage build (V) and in the team simulator from a random start state (S).
+``bus_timeout`` and ``own_alive_hang`` fail on that RTL, which has no
+BUS_TIMEOUT register and no source 21, and keeps the own counter held after
+the hung stage moves again (Known issues).
+
+The ``ecc_drain`` test assumes that a job already past admission runs on
+through the drain of an engine reset, because the specification stops only
+admission, bus requests and record starts until the clear. A codebook read of
+a job that the clear removes earlier cannot be told at the ports from a read
+that was never made, so the sweep requires the count only from the second
+cycle after the read.
+
+=================  ==============================================================  ============  ============
+Test               Checks                                                          Small         Large
+=================  ==============================================================  ============  ============
+safe_entry_write   The safe state entered while a record write is held at each     V not run,    V not run,
+                   step: AW waiting for ``aw_ready``, AW accepted with each W      S pass        S pass
+                   beat in turn waiting for ``w_ready``, and every beat sent with
+                   B held. Descriptors are published in the safe state. After
+                   the hold is released the write completes and the record lands,
+                   no descriptor is fetched, and 3,000 cycles later nothing is
+                   outstanding and no valid is high. An engine reset leaves the
+                   safe state, and the recovery gives one good record per job
+safe_entry_read    As ``safe_entry_write``, with an AR waiting for ``ar_ready``,   V not run,    V not run,
+                   a descriptor read stopped after each of its beats but the       S pass        S pass
+                   last, and a snapshot burst stopped after its first beat and
+                   after its eighth (or its last but one)
+bus_timeout        BUS_TIMEOUT reads 10000 after reset, takes 2,000 and refuses 0  V not run,    V not run,
+                   with ``pslverr`` and no PROG_ERROR bit. At 2,000 the memory     S fail        S fail
+                   model holds in turn a descriptor read response while the other
+                   rings run, every B response while reads go on, ``ar_ready``,
+                   ``aw_ready`` and ``w_ready``. Each time the fault pair leaves
+                   idle more than 2,000 and at most 2,032 cycles after the held
+                   transaction started, FAULT_STATUS and FAULT_FIRST show source
+                   21, the own counter steps exactly every OWN_ALIVE cycles
+                   (500), and once cleared the source does not fire again for the
+                   same transaction. With ``w_ready`` held for good, STATUS
+                   shows the engine reset still busy after 3,000 cycles, and
+                   ``rst_ni``, reprogramming and recovery give one good record
+                   per job with BUS_TIMEOUT back at its reset value
+own_alive_hang     OWN_ALIVE 500 and WATCHDOG 3,000, one descriptor read held and  V not run,    V not run,
+                   nothing else on the bus. The own counter steps every 500        S fail        S fail
+                   cycles until the stage trips (WATCHDOG + 1 cycles after the
+                   last handshake) and not from 16 cycles after it. SAFE_STATUS
+                   reads 2 and the stage watchdog source is set. Once the read
+                   is released, the next step comes 500 to 516 cycles after the
+                   first R beat with the held value plus one, later steps every
+                   500 cycles, SAFE_STATUS[1] clears and the job's record is good
+ecc_drain          A single flip and then a double flip in codeword 1 of bank 0,   V not run,    V not run,
+                   read by a job whose match pass falls in an engine reset held    S pass        S pass
+                   open by a 4,000-cycle descriptor read: ECC_CORR or ECC_UNCORR
+                   reads 1, ECC_LAST names the word, the ECC source is set, no
+                   record is written in the drain, and the double flip leaves
+                   bank 0 INVALID. With fixed bus timing, bisection on the cycle
+                   of a flip finds when a repeated job reads its middle codeword,
+                   and an engine reset is written from 12 cycles before that read
+                   to 6 after. ECC_CORR must read 1 from 2 cycles after the read
+                   on, and once a reset offset counts the read every later one
+                   must. A double flip with the engine reset 2 cycles after the
+                   read sets ECC_UNCORR, ECC_LAST and the source, and bank 0
+                   reads INVALID
+=================  ==============================================================  ============  ============
+
 Random test
 -----------
 
