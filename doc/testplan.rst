@@ -631,8 +631,11 @@ The tests live in ``dv/tb/hd_tb_tests_release.svh`` and raise the safe state
 with a refused DESC_CONS write while programming errors are at class 2. The
 memory model holds a read response, the write responses, ``ar_ready``,
 ``aw_ready`` or ``w_ready`` on request, or stops a read burst after a given
-beat. The results are of seed 1 on the RTL of 58ac3b5, in Verilator with the
-coverage build (V) and in the team simulator from a random start state (S).
+beat. The results are of seed 1 on the RTL of 58ac3b5, in Verilator (V) and
+in the team simulator from a random start state (S). The coverage build of
+``make test`` did not finish on the loaded machine, so the V results come from
+a Verilator model without coverage, built with the testbench's options and
+compiled at ``-O0``.
 ``bus_timeout`` and ``own_alive_hang`` fail on that RTL, which has no
 BUS_TIMEOUT register and no source 21, and keeps the own counter held after
 the hung stage moves again (Known issues).
@@ -647,7 +650,7 @@ cycle after the read.
 =================  ==============================================================  ============  ============
 Test               Checks                                                          Small         Large
 =================  ==============================================================  ============  ============
-safe_entry_write   The safe state entered while a record write is held at each     V not run,    V not run,
+safe_entry_write   The safe state entered while a record write is held at each     V pass,       V pass,
                    step: AW waiting for ``aw_ready``, AW accepted with each W      S pass        S pass
                    beat in turn waiting for ``w_ready``, and every beat sent with
                    B held. Descriptors are published in the safe state. After
@@ -655,11 +658,11 @@ safe_entry_write   The safe state entered while a record write is held at each  
                    no descriptor is fetched, and 3,000 cycles later nothing is
                    outstanding and no valid is high. An engine reset leaves the
                    safe state, and the recovery gives one good record per job
-safe_entry_read    As ``safe_entry_write``, with an AR waiting for ``ar_ready``,   V not run,    V not run,
+safe_entry_read    As ``safe_entry_write``, with an AR waiting for ``ar_ready``,   V pass,       V pass,
                    a descriptor read stopped after each of its beats but the       S pass        S pass
                    last, and a snapshot burst stopped after its first beat and
                    after its eighth (or its last but one)
-bus_timeout        BUS_TIMEOUT reads 10000 after reset, takes 2,000 and refuses 0  V not run,    V not run,
+bus_timeout        BUS_TIMEOUT reads 10000 after reset, takes 2,000 and refuses 0  V fail,       V fail,
                    with ``pslverr`` and no PROG_ERROR bit. At 2,000 the memory     S fail        S fail
                    model holds in turn a descriptor read response while the other
                    rings run, every B response while reads go on, ``ar_ready``,
@@ -672,7 +675,7 @@ bus_timeout        BUS_TIMEOUT reads 10000 after reset, takes 2,000 and refuses 
                    shows the engine reset still busy after 3,000 cycles, and
                    ``rst_ni``, reprogramming and recovery give one good record
                    per job with BUS_TIMEOUT back at its reset value
-own_alive_hang     OWN_ALIVE 500 and WATCHDOG 3,000, one descriptor read held and  V not run,    V not run,
+own_alive_hang     OWN_ALIVE 500 and WATCHDOG 3,000, one descriptor read held and  V fail,       V fail,
                    nothing else on the bus. The own counter steps every 500        S fail        S fail
                    cycles until the stage trips (WATCHDOG + 1 cycles after the
                    last handshake) and not from 16 cycles after it. SAFE_STATUS
@@ -680,7 +683,7 @@ own_alive_hang     OWN_ALIVE 500 and WATCHDOG 3,000, one descriptor read held an
                    is released, the next step comes 500 to 516 cycles after the
                    first R beat with the held value plus one, later steps every
                    500 cycles, SAFE_STATUS[1] clears and the job's record is good
-ecc_drain          A single flip and then a double flip in codeword 1 of bank 0,   V not run,    V not run,
+ecc_drain          A single flip and then a double flip in codeword 1 of bank 0,   V pass,       V pass,
                    read by a job whose match pass falls in an engine reset held    S pass        S pass
                    open by a 4,000-cycle descriptor read: ECC_CORR or ECC_UNCORR
                    reads 1, ECC_LAST names the word, the ECC source is set, no
