@@ -132,6 +132,21 @@ module tb;
       .rsp_o (axi_rsp)
   );
 
+  // bus protocol and the safe-state bus rule
+  logic safe_watch = 1'b0;
+
+  hd_tb_axi_check #(
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) axi_check (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .req_i       (axi_req),
+      .rsp_i       (axi_rsp),
+      .fault_pair_i(fault_pair),
+      .safe_watch_i(safe_watch)
+  );
+
   hd_ref_model model;
   hd_case_file cases;
 
@@ -801,6 +816,7 @@ module tb;
   `include "hd_tb_tests_review.svh"
   `include "hd_tb_tests_meet.svh"
   `include "hd_tb_tests_latency.svh"
+  `include "hd_tb_tests_release.svh"
 
   initial begin
     automatic string test_name = "smoke";
@@ -821,7 +837,7 @@ module tb;
     $display("test %s, build %s, %0d scenes from %s", test_name, BuildName, cases.scenes.size(),
              case_path);
     if (!(test_name inside {test_names, ctrl_test_names, review_test_names, meet_test_names,
-                            latency_test_names})) begin
+                            latency_test_names, release_test_names})) begin
       $display("TEST FAILED unknown test %s", test_name);
       $fatal(1, "unknown test");
     end
