@@ -18,6 +18,7 @@ rtl/jobs/hd_jobs_rdmux.sv
 rtl/jobs/hd_jobs_cbload.sv
 rtl/jobs/hd_jobs_rec.sv
 rtl/jobs/hd_jobs.sv
+rtl/axi/hd_axi_age.sv
 rtl/axi/hd_axi_rd.sv
 rtl/axi/hd_axi_wr.sv
 rtl/axi/hd_axi.sv

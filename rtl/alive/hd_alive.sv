@@ -5,24 +5,24 @@ module hd_alive
     input logic rst_ni,
 
     // monitored sources
-    input logic [3:0] alive_strobe_i,
-    input logic [3:0][7:0] alive_count_i,
-    input hd_alive_cfg_t [3:0] cfg_i,
+    input logic [NumAliveSrc-1:0] alive_strobe_i,
+    input logic [NumAliveSrc-1:0][AliveCountW-1:0] alive_count_i,
+    input hd_alive_cfg_t [NumAliveSrc-1:0] cfg_i,
 
     // own counter
-    input logic [23:0] own_period_i,
+    input logic [AlivePeriodW-1:0] own_period_i,
     input logic own_hold_i,
-    output logic [7:0] own_count_o,
+    output logic [AliveCountW-1:0] own_count_o,
     output logic own_strobe_o,
 
-    output hd_alive_fault_t [3:0] fault_o
+    output hd_alive_fault_t [NumAliveSrc-1:0] fault_o
 );
 
-  localparam int unsigned NumSources = 4;
-  localparam int unsigned CountW = 8;
-  localparam int unsigned WinW = 24;
+  localparam int unsigned NumSources = NumAliveSrc;
+  localparam int unsigned CountW = AliveCountW;
+  localparam int unsigned WinW = AliveWindowW;
   localparam int unsigned GapW = WinW + 1;
-  localparam int unsigned PeriodW = 24;
+  localparam int unsigned PeriodW = AlivePeriodW;
 
   // inputs registered at the port, which keeps the input delay off the window checks. strobe
   // and counter move together, so the interval between two strobes is unchanged
@@ -114,7 +114,8 @@ module hd_alive
 `endif
   end
 
-  // own alive counter
+  // own alive counter, whose phase restarts while held so that the first step after a hold
+  // comes a whole period later, as after reset
   logic [PeriodW-1:0] own_phase_q;
   logic [CountW-1:0] own_count_q;
   logic own_strobe_q;
@@ -129,11 +130,13 @@ module hd_alive
       own_strobe_q <= 1'b0;
     end else begin
       own_strobe_q <= own_fire;
-      if (own_fire) begin
+      if (own_fire || own_hold_i) begin
         own_phase_q <= PeriodW'(1);
-        own_count_q <= own_count_q + 1'b1;
-      end else if (!own_hold_i) begin
+      end else begin
         own_phase_q <= own_phase_q + 1'b1;
+      end
+      if (own_fire) begin
+        own_count_q <= own_count_q + 1'b1;
       end
     end
   end
@@ -142,7 +145,7 @@ module hd_alive
   assign own_strobe_o = own_strobe_q;
 
 `ifndef SYNTHESIS
-  // unheld cycles since the last own strobe, for the period check
+  // cycles since the last own strobe or the end of a hold, for the period check
   logic [PeriodW:0] own_gap_q;
   logic [PeriodW-1:0] own_period_last_q;
   logic own_period_moved_q;
@@ -157,11 +160,14 @@ module hd_alive
       own_period_moved_q <= 1'b1;
     end else begin
       own_period_last_q <= own_period_i;
-      if (own_strobe_o) begin
-        own_gap_q          <= (PeriodW + 1)'(!own_hold_i);
+      if (own_hold_i) begin
+        own_gap_q          <= '0;
+        own_period_moved_q <= own_period_moved;
+      end else if (own_strobe_o) begin
+        own_gap_q          <= (PeriodW + 1)'(1);
         own_period_moved_q <= own_period_moved;
       end else begin
-        own_gap_q          <= own_gap_q + (PeriodW + 1)'(!own_hold_i);
+        own_gap_q          <= own_gap_q + 1'b1;
         own_period_moved_q <= own_period_moved_q || own_period_moved;
       end
     end

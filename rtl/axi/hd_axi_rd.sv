@@ -22,7 +22,7 @@ module hd_axi_rd
     output logic                    r_ready_o,
     input  logic [      AxiIdW-1:0] r_id_i,
     input  logic [Cfg.AxiDataW-1:0] r_data_i,
-    input  logic [             1:0] r_resp_i,
+    input  logic [    AxiRespW-1:0] r_resp_i,
     input  logic                    r_last_i,
 
     // routed beats
@@ -30,9 +30,16 @@ module hd_axi_rd
     output hd_rd_beat_t                    beat_o,
     output logic        [Cfg.AxiDataW-1:0] beat_data_o,
 
+    // age tracking of each burst
+    input  logic [AxiOutIdxW-1:0] age_idx_i,
+    output logic                  age_start_o,
+    output logic                  age_end_o,
+    output logic [AxiOutIdxW-1:0] age_end_idx_o,
+
     // control and status
     input  logic drain_i,
     input  logic safe_state_i,
+    input  logic safe_enter_i,
     output logic idle_o,
     output logic rd_err_o,
     output logic stray_o
@@ -53,6 +60,7 @@ module hd_axi_rd
 
   typedef struct packed {
     hd_rd_tag_t tag;
+    logic [AxiOutIdxW-1:0] age_idx;
     logic cmd_first;
     logic cmd_last;
     logic [LenW-1:0] len;
@@ -105,7 +113,7 @@ module hd_axi_rd
   logic                          r_valid_q;
   logic       [      AxiIdW-1:0] r_id_q;
   logic       [Cfg.AxiDataW-1:0] r_data_q;
-  logic       [             1:0] r_resp_q;
+  logic       [    AxiRespW-1:0] r_resp_q;
   logic                          r_last_q;
 
   // lookup
@@ -125,7 +133,8 @@ module hd_axi_rd
     end
   end
 
-  assign issue_en = run_q && !clear_i && !drain_i && !safe_state_i;
+  // the cycle before the safe state issues nothing either, so that no address rises in it
+  assign issue_en = run_q && !clear_i && !drain_i && !safe_state_i && !safe_enter_i;
 
   // command queue
   assign queue_in_valid = cmd_valid_i && issue_en;
@@ -204,6 +213,7 @@ module hd_axi_rd
       ar_valid_q <= 1'b1;
       ar_entry_q <= '{
           tag: cur_tag_q,
+          age_idx: age_idx_i,
           cmd_first: cur_first_q,
           cmd_last: burst_last,
           len: LenW'(burst_beats - 1'b1)
@@ -390,6 +400,10 @@ module hd_axi_rd
   end
 
   assign idle_o = !(|entry_valid_q) && !ar_valid_q && !grant_valid_q;
+
+  assign age_start_o = issue;
+  assign age_end_o = pop;
+  assign age_end_idx_o = hit_entry.age_idx;
 
 `ifndef SYNTHESIS
   a_ar_stable :

@@ -14,7 +14,7 @@ module hd_axi_wr
     input  logic        [RecordBytes*8-1:0] rec_data_i,
     output logic                            done_valid_o,
     output hd_wr_done_t                     done_o,
-    input  logic        [              3:0] retry_limit_i,
+    input  logic        [  RetryLimitW-1:0] retry_limit_i,
 
     // AW channel
     output hd_axi_ax_t aw_o,
@@ -29,14 +29,21 @@ module hd_axi_wr
     input  logic                      w_ready_i,
 
     // B channel
-    input  logic              b_valid_i,
-    output logic              b_ready_o,
-    input  logic [AxiIdW-1:0] b_id_i,
-    input  logic [       1:0] b_resp_i,
+    input  logic                b_valid_i,
+    output logic                b_ready_o,
+    input  logic [  AxiIdW-1:0] b_id_i,
+    input  logic [AxiRespW-1:0] b_resp_i,
+
+    // age tracking of each write, by record slot
+    output logic                     age_start_o,
+    output logic [AxiWriteSlotW-1:0] age_start_idx_o,
+    output logic                     age_end_o,
+    output logic [AxiWriteSlotW-1:0] age_end_idx_o,
 
     // control and status
     input  logic drain_i,
     input  logic safe_state_i,
+    input  logic safe_enter_i,
     output logic idle_o,
     output logic wr_err_o,
     output logic stray_o
@@ -47,7 +54,7 @@ module hd_axi_wr
   localparam int unsigned RecBits = RecordBytes * 8;
   localparam int unsigned BeatsPerRec = RecBits / Cfg.AxiDataW;
   localparam int unsigned BeatW = $clog2(BeatsPerRec);
-  localparam int unsigned NumSlots = 4;
+  localparam int unsigned NumSlots = AxiWriteSlots;
   localparam int unsigned SlotW = $clog2(NumSlots);
   localparam int unsigned RetryW = $bits(retry_limit_i);
   localparam logic [1:0] AxiBurstIncr = 2'b01;
@@ -126,7 +133,7 @@ module hd_axi_wr
   // B input stage
   logic                           b_valid_q;
   logic        [      AxiIdW-1:0] b_id_q;
-  logic        [             1:0] b_resp_q;
+  logic        [    AxiRespW-1:0] b_resp_q;
   logic        [             1:0] b_ring;
   logic                           b_hit;
   slot_idx_t                      b_slot;
@@ -141,7 +148,8 @@ module hd_axi_wr
     end
   end
 
-  assign issue_en = run_q && !clear_i && !drain_i && !safe_state_i;
+  // the cycle before the safe state issues nothing either, so that no address rises in it
+  assign issue_en = run_q && !clear_i && !drain_i && !safe_state_i && !safe_enter_i;
 
   // slot allocation
   always_comb begin
@@ -449,6 +457,11 @@ module hd_axi_wr
   end
 
   assign idle_o = !(|slot_issued) && !w_active_q && !w_valid_q && !wq_out_valid;
+
+  assign age_start_o = issue;
+  assign age_start_idx_o = issue_idx;
+  assign age_end_o = b_hit;
+  assign age_end_idx_o = b_slot;
 
 `ifndef SYNTHESIS
   logic [7:0] w_count_q;

@@ -63,7 +63,11 @@ package hd_pkg;
   localparam int unsigned AxiIdW = 4;
   localparam int unsigned AxiMaxOutstanding = 16;
   localparam int unsigned AxiMaxBurstBeats = 16;
+  localparam int unsigned AxiOutIdxW = $clog2(AxiMaxOutstanding);
+  localparam int unsigned AxiWriteSlots = 4;
+  localparam int unsigned AxiWriteSlotW = $clog2(AxiWriteSlots);
   localparam int unsigned ApbAddrW = 12;
+  localparam int unsigned RegDataW = 32;
   localparam int unsigned ObjHeaderBytes = 16;
   localparam int unsigned DescBytes = 64;
   localparam int unsigned RecordBytes = 64;
@@ -106,6 +110,8 @@ package hd_pkg;
   localparam int unsigned ExponentW = 8;
   localparam int unsigned RankCountW = 4;
   localparam int unsigned FaultPairW = 2;
+  localparam int unsigned AxiRespW = 2;
+  localparam int unsigned BusTimeoutW = 24;
 
   // alive inputs and the engine's own counter
   localparam int unsigned NumAliveSrc = 4;
@@ -349,10 +355,11 @@ package hd_pkg;
     FsCfgReject   = 17,
     FsStMismatch  = 18,
     FsStSkip      = 19,
-    FsProgError   = 20
+    FsProgError   = 20,
+    FsBusTimeout  = 21
   } hd_fault_src_e;
 
-  localparam int unsigned NumFaultSrc = 21;
+  localparam int unsigned NumFaultSrc = 22;
 
   typedef struct packed {
     logic crc;
@@ -367,6 +374,7 @@ package hd_pkg;
     logic rd_err;
     logic wr_err;
     logic stray;
+    logic timeout;
   } hd_axi_fault_t;
 
   typedef struct packed {
@@ -523,9 +531,9 @@ package hd_pkg;
     logic r_valid;
   } hd_axi128_rsp_t;
 
-  localparam logic [1:0] AxiRespOkay = 2'b00;
-  localparam logic [1:0] AxiRespSlvErr = 2'b10;
-  localparam logic [1:0] AxiRespDecErr = 2'b11;
+  localparam logic [AxiRespW-1:0] AxiRespOkay = 2'b00;
+  localparam logic [AxiRespW-1:0] AxiRespSlvErr = 2'b10;
+  localparam logic [AxiRespW-1:0] AxiRespDecErr = 2'b11;
 
   // register count that saturates, a clear in the same cycle counts the new events after it
   localparam int unsigned RegCountW = 32;

@@ -80,6 +80,7 @@ package hd_reg_pkg;
   localparam logic [11:0] RegEccCorr = 12'h428;
   localparam logic [11:0] RegEccUncorr = 12'h42C;
   localparam logic [11:0] RegEccLast = 12'h430;
+  localparam logic [11:0] RegBusTimeout = 12'h434;
   localparam logic [11:0] RegAliveBase = 12'h440;
   localparam logic [11:0] RegAliveStride = 12'h010;
   localparam logic [11:0] OffAliveCtrl = 12'h0;

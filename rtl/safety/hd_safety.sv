@@ -17,9 +17,9 @@ module hd_safety
     input hd_axi_fault_t axi_fault_i,
     input hd_jobs_fault_t jobs_fault_i,
     input hd_cb_fault_t cb_fault_i,
-    input hd_alive_fault_t [3:0] alive_fault_i,
+    input hd_alive_fault_t [NumAliveSrc-1:0] alive_fault_i,
     input hd_stage_mon_t [NumStages-1:0] stage_mon_i,
-    input logic [23:0] watchdog_bound_i,
+    input logic [WatchdogW-1:0] watchdog_bound_i,
     input logic [NumRings-1:0] done_event_i,
 
     // self-test job
@@ -35,28 +35,32 @@ module hd_safety
     input logic result_ready_i,
     input hd_job_t result_job_i,
     input hd_peak_t [Cfg.NumAngles-1:0] result_peaks_i,
-    input logic [2:0] result_count_i,
+    input logic [AngleCountW-1:0] result_count_i,
 
     // alive monitor settings
-    output hd_alive_cfg_t [3:0] alive_cfg_o,
-    output logic [23:0] own_alive_period_o,
+    output hd_alive_cfg_t [NumAliveSrc-1:0] alive_cfg_o,
+    output logic [AlivePeriodW-1:0] own_alive_period_o,
     output logic own_alive_hold_o,
 
+    // bus timeout bound
+    output logic [BusTimeoutW-1:0] bus_timeout_o,
+
     // reactions
-    output logic [1:0] fault_pair_o,
+    output logic [FaultPairW-1:0] fault_pair_o,
     output logic irq_done_o,
     output logic irq_error_o,
     output logic safe_state_o,
+    output logic safe_enter_o,
     output logic [NumRings-1:0] poison_rings_o
 );
 
-  localparam int unsigned NumAlive = 4;
+  localparam int unsigned NumAlive = NumAliveSrc;
   localparam int unsigned AliveKinds = 4;
   localparam int unsigned ClassW = 2;
   localparam int unsigned SrcIdxW = 5;
   localparam int unsigned NumE2eSrc = 5;
-  localparam int unsigned WinW = 24;
-  localparam int unsigned PeriodW = 24;
+  localparam int unsigned WinW = AliveWindowW;
+  localparam int unsigned PeriodW = AlivePeriodW;
 
   // register fields
   localparam int unsigned FirstStreamLsb = 8;
@@ -72,6 +76,7 @@ module hd_safety
   // reset values
   localparam logic [NumFaultSrc-1:0] FaultEnableReset = '1;
   localparam logic [PeriodW-1:0] OwnAliveReset = 24'd1000;
+  localparam logic [BusTimeoutW-1:0] BusTimeoutReset = 24'h01_0000;
   localparam logic [7:0] AliveIncReset = 8'd1;
   localparam logic [WinW-1:0] WinMaxReset = '1;
 
@@ -111,6 +116,7 @@ module hd_safety
   logic irq_error_enable_q;
   logic [NumAlive-1:0][NumRings-1:0] poison_map_q;
   logic [PeriodW-1:0] own_period_q;
+  logic [BusTimeoutW-1:0] bus_timeout_q;
   hd_alive_cfg_t [NumAlive-1:0] alive_cfg_q;
   logic [NumAlive-1:0][AliveKinds-1:0] alive_status_q;
   logic [RegCountW-1:0] ecc_corr_q;
@@ -135,6 +141,7 @@ module hd_safety
   logic [NumFaultSrc-1:0] event_en;
   logic [NumAlive-1:0][AliveKinds-1:0] alive_event;
   logic watchdog_trip;
+  logic watchdog_hung;
   logic st_mismatch;
   logic st_skip;
 
@@ -157,6 +164,7 @@ module hd_safety
     event_raw[FsStMismatch] = st_mismatch;
     event_raw[FsStSkip] = st_skip;
     event_raw[FsProgError] = jobs_fault_i.prog_error;
+    event_raw[FsBusTimeout] = axi_fault_i.timeout;
     for (int s = 0; s < NumAlive; s++) begin
       alive_event[s][AliveStall]  = alive_fault_i[s].stall;
       alive_event[s][AliveJump]   = alive_fault_i[s].jump;
@@ -253,6 +261,10 @@ module hd_safety
           read_data[EccUncorrBit] = ecc_last_uncorr_q;
           read_data[EccValidBit] = ecc_last_valid_q;
           addr_read_only = 1'b1;
+        end
+        RegBusTimeout: begin
+          read_data[BusTimeoutW-1:0] = bus_timeout_q;
+          value_refused = reg_req_i.wdata[BusTimeoutW-1:0] == '0;
         end
         default: addr_known = 1'b0;
       endcase
@@ -397,6 +409,7 @@ module hd_safety
       irq_error_enable_q <= 1'b0;
       poison_map_q       <= '0;
       own_period_q       <= OwnAliveReset;
+      bus_timeout_q      <= BusTimeoutReset;
       for (int s = 0; s < NumAlive; s++) begin
         alive_cfg_q[s].enable    <= 1'b0;
         alive_cfg_q[s].increment <= AliveIncReset;
@@ -426,6 +439,7 @@ module hd_safety
           end
           RegPoisonRings: poison_map_q <= reg_req_i.wdata[NumAlive*NumRings-1:0];
           RegOwnAlive: own_period_q <= reg_req_i.wdata[PeriodW-1:0];
+          RegBusTimeout: bus_timeout_q <= reg_req_i.wdata[BusTimeoutW-1:0];
           default: ;
         endcase
       end
@@ -448,14 +462,16 @@ module hd_safety
   // stage watchdogs, held cleared in the safe state
   hd_safety_watchdog #(
       .NumMon(NumStages),
-      .BoundW(24)
+      .BoundW(WatchdogW)
   ) u_watchdog (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (clear_i || safe_q),
+      .clear_i    (clear_i),
+      .freeze_i   (safe_q),
       .stage_mon_i(stage_mon_i),
       .bound_i    (watchdog_bound_i),
-      .trip_o     (watchdog_trip)
+      .trip_o     (watchdog_trip),
+      .hung_o     (watchdog_hung)
   );
 
   // reaction classes
@@ -485,8 +501,7 @@ module hd_safety
       safe_level_q <= safe_level;
       if (safe_enter) safe_q <= 1'b1;
       else if (clear_i) safe_q <= 1'b0;
-      if (clear_i) hold_q <= 1'b0;
-      else if (watchdog_trip) hold_q <= 1'b1;
+      hold_q <= !clear_i && (watchdog_trip || (hold_q && watchdog_hung));
     end
   end
 
@@ -520,6 +535,8 @@ module hd_safety
   assign irq_done_o = irq_done_q;
   assign irq_error_o = irq_error_q;
   assign safe_state_o = safe_q;
+  assign safe_enter_o = safe_enter;
+  assign bus_timeout_o = bus_timeout_q;
   assign poison_rings_o = poison_q;
 
 `ifndef SYNTHESIS
@@ -556,7 +573,14 @@ module hd_safety
 
   a_hold_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    own_alive_hold_o && !clear_i |=> own_alive_hold_o);
+    own_alive_hold_o && watchdog_hung && !clear_i |=> own_alive_hold_o);
+
+  a_hold_released :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !watchdog_hung && !watchdog_trip |=> !own_alive_hold_o);
+
+  a_bus_timeout_nonzero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bus_timeout_o != '0);
 
   a_own_period_nonzero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) own_alive_period_o != '0);

@@ -11,8 +11,8 @@ module hd_safety_st
     // register block
     input  logic                write_i,
     input  logic [ApbAddrW-1:0] addr_i,
-    input  logic [        31:0] wdata_i,
-    output logic [        31:0] rdata_o,
+    input  logic [RegDataW-1:0] wdata_i,
+    output logic [RegDataW-1:0] rdata_o,
     output logic                known_o,
     output logic                read_only_o,
     output logic                refused_o,
@@ -37,7 +37,7 @@ module hd_safety_st
     input hd_job_t                      result_job_i,
     // verilator lint_on UNUSEDSIGNAL
     input hd_peak_t [Cfg.NumAngles-1:0] result_peaks_i,
-    input logic     [              2:0] result_count_i,
+    input logic     [  AngleCountW-1:0] result_count_i,
 
     // outcomes
     output logic mismatch_o,

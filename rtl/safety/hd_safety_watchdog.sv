@@ -7,16 +7,19 @@ module hd_safety_watchdog
     input logic clk_i,
     input logic rst_ni,
     input logic clear_i,
+    input logic freeze_i,
 
     input hd_stage_mon_t [NumMon-1:0] stage_mon_i,
     input logic [BoundW-1:0] bound_i,
 
-    output logic trip_o
+    output logic trip_o,
+    output logic hung_o
 );
 
   localparam int unsigned CountW = BoundW + 1;
 
   logic [NumMon-1:0] trip;
+  logic [NumMon-1:0] hung;
   logic trip_q;
 
   for (genvar i = 0; i < NumMon; i++) begin : g_stage
@@ -27,9 +30,12 @@ module hd_safety_watchdog
 
     assign stalled = stage_mon_i[i].busy && !stage_mon_i[i].moved;
     assign over = count_q > CountW'(bound_i);
-    assign trip[i] = over && !tripped_q && !clear_i;
+    assign trip[i] = over && !tripped_q && !clear_i && !freeze_i;
+    assign hung[i] = tripped_q;
 
-    // counting stops at the trip to avoid a wrap back under the bound
+    // Counting stops at the trip to avoid a wrap back under the bound. A freeze keeps the count
+    // cleared but not the trip flag, because the own alive counter stays held until the stage
+    // that tripped moves or goes idle.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         count_q   <= '0;
@@ -37,6 +43,8 @@ module hd_safety_watchdog
       end else if (clear_i || !stalled) begin
         count_q   <= '0;
         tripped_q <= 1'b0;
+      end else if (freeze_i) begin
+        count_q <= '0;
       end else begin
         if (trip[i]) tripped_q <= 1'b1;
         if (!tripped_q && !over) count_q <= count_q + 1'b1;
@@ -47,6 +55,9 @@ module hd_safety_watchdog
     a_held_clear :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       clear_i |=> count_q == '0 && !tripped_q);
+
+    a_frozen_clear :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) freeze_i |=> count_q == '0);
 
     // the count stops at the first cycle over the bound, also when the bound is lowered. The
     // previous cycle is kept in flops of its own because a lowered bound_i made $past() sample
@@ -78,6 +89,7 @@ module hd_safety_watchdog
   end
 
   assign trip_o = trip_q;
+  assign hung_o = |hung;
 
 `ifndef SYNTHESIS
   a_no_trip_in_clear :

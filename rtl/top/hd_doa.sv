@@ -166,6 +166,8 @@ module hd_doa
 
   // safety
   logic safe_state;
+  logic safe_enter;
+  logic [BusTimeoutW-1:0] bus_timeout;
   logic [NumRings-1:0] poison_rings;
   logic [NumRings-1:0] done_event;
   hd_e2e_fault_t e2e_fault;
@@ -275,6 +277,8 @@ module hd_doa
       .retry_limit_i  (retry_limit),
       .drain_i        (drain),
       .safe_state_i   (safe_state),
+      .safe_enter_i   (safe_enter),
+      .bus_timeout_i  (bus_timeout),
       .idle_o         (axi_idle),
       .fault_o        (axi_fault),
       .stage_mon_o    (stage_mon[StageAxi])
@@ -507,10 +511,12 @@ module hd_doa
       .alive_cfg_o       (alive_cfg),
       .own_alive_period_o(own_alive_period),
       .own_alive_hold_o  (own_alive_hold),
+      .bus_timeout_o     (bus_timeout),
       .fault_pair_o      (fault_pair_o),
       .irq_done_o        (irq_done_o),
       .irq_error_o       (irq_error_o),
       .safe_state_o      (safe_state),
+      .safe_enter_o      (safe_enter),
       .poison_rings_o    (poison_rings)
   );
 

@@ -30,6 +30,6 @@ for seed in $seeds; do
   run_sim "$out/run-$seed.log" "^PASS after" \
     "$out/tb" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 || {
     echo "FAIL $build seed $seed"; exit 1; }
-  grep -E "^(mixed|slow|one stream|stray|no retry|safe state|after drain|after reset|PASS)" "$out/run-$seed.log"
+  grep -E "^(mixed|slow|one stream|stray|no retry|safe|held|ARREADY|AWREADY|WREADY|after drain|after reset|PASS)" "$out/run-$seed.log"
 done
 echo "PASS $build"

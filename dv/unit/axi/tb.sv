@@ -43,9 +43,11 @@ module tb;
   record_t wr_data = '0;
   logic wr_done_valid;
   hd_wr_done_t wr_done;
-  logic [3:0] retry_limit = 4'd3;
+  logic [RetryLimitW-1:0] retry_limit = 4'd3;
   logic drain = 1'b0;
   logic safe_state = 1'b0;
+  logic safe_enter = 1'b0;
+  logic [BusTimeoutW-1:0] bus_timeout = 24'h01_0000;
   logic idle;
   hd_axi_fault_t fault;
 
@@ -76,6 +78,8 @@ module tb;
       .retry_limit_i  (retry_limit),
       .drain_i        (drain),
       .safe_state_i   (safe_state),
+      .safe_enter_i   (safe_enter),
+      .bus_timeout_i  (bus_timeout),
       .idle_o         (idle),
       .fault_o        (fault)
   );
@@ -139,6 +143,11 @@ module tb;
   int unsigned stray_pct = 1;
   bit stray_on_streams = 1'b0;
   int unsigned stray_window_pct = 0;
+  int hold_r_id = -1;
+  int hold_b_id = -1;
+  bit hold_ar = 1'b0;
+  bit hold_aw = 1'b0;
+  bit hold_w = 1'b0;
 
   // memory model state
   typedef struct {
@@ -147,16 +156,19 @@ module tb;
     int unsigned beats;
     int unsigned sent;
     longint unsigned ready_at;
+    int serial;
   } rd_burst_t;
 
   typedef struct {
     logic [AxiIdW-1:0] id;
-    longint unsigned   addr;
+    longint unsigned addr;
+    int serial;
   } aw_entry_t;
 
   typedef struct {
     logic [1:0] resp;
     longint unsigned ready_at;
+    int serial;
   } b_entry_t;
 
   rd_burst_t rd_queue[NumIds][$];
@@ -194,6 +206,76 @@ module tb;
   logic prev_ar_ready = 1'b0;
   logic prev_aw_valid = 1'b0;
   logic prev_aw_ready = 1'b0;
+  hd_axi_ax_t prev_ar = '0;
+  hd_axi_ax_t prev_aw = '0;
+
+  // Reference of the bus timeout. A transaction is open from the first cycle of its address
+  // valid to the cycle in which its last R beat or its B response is on the port. The design
+  // sees the end one cycle later and skips the oldest transaction in that cycle, and its
+  // timeout pulse comes three cycles after the cycle that shows the age past the bound.
+  localparam longint TimeoutDelay = 3;
+
+  typedef struct {
+    longint start;
+    longint end_at;
+    bit ended;
+    bit fired;
+    int id;
+  } txn_t;
+
+  txn_t rd_txn[int];
+  txn_t wr_txn[int];
+  int rd_order[$];
+  int wr_order[$];
+  int rd_serial = 0;
+  int wr_serial = 0;
+  int ar_serial = -1;
+  int aw_serial = -1;
+  int rd_ar_serials[NumIds][$];
+  int r_end_serial = -1;
+  int r_end_serial_next = -1;
+  int b_end_serial = -1;
+  int b_end_serial_next = -1;
+  bit exp_timeout[longint];
+  int unsigned timeouts_seen = 0;
+  int unsigned rd_fired = 0;
+  int unsigned wr_fired = 0;
+  int unsigned rd_fired_on[NumIds];
+  int unsigned wr_fired_on[NumIds];
+  int unsigned rd_ends = 0;
+  int unsigned wr_ends = 0;
+
+  function automatic void age_reset();
+    rd_txn.delete();
+    wr_txn.delete();
+    rd_order.delete();
+    wr_order.delete();
+    for (int i = 0; i < NumIds; i++) rd_ar_serials[i].delete();
+    ar_serial = -1;
+    aw_serial = -1;
+    r_end_serial_next = -1;
+    b_end_serial_next = -1;
+    exp_timeout.delete();
+  endfunction
+
+  // one cycle of the oldest transaction of one direction, returns 1 when it must fire
+  function automatic int age_step(ref txn_t txns[int], ref int order[$], input longint now);
+    int oldest;
+    for (int i = order.size() - 1; i >= 0; i--) begin
+      if (txns[order[i]].ended && (now > txns[order[i]].end_at + 1)) begin
+        txns.delete(order[i]);
+        order.delete(i);
+      end
+    end
+    if (order.size() == 0) return -1;
+    oldest = order[0];
+    if (txns[oldest].ended && (now == txns[oldest].end_at + 1)) return -1;
+    if ((now - txns[oldest].start + 1 > longint'(bus_timeout)) && !txns[oldest].fired) begin
+      txns[oldest].fired = 1'b1;
+      return oldest;
+    end
+    return -1;
+  endfunction
 
   function automatic void model_reset();
     for (int i = 0; i < NumIds; i++) begin
@@ -225,8 +307,10 @@ module tb;
   axi_rsp_t rsp_next = '0;
 
   always @(posedge clk) begin
-    cycle   <= cycle + 1;
-    axi_rsp <= rsp_next;
+    cycle        <= cycle + 1;
+    axi_rsp      <= rsp_next;
+    r_end_serial <= r_end_serial_next;
+    b_end_serial <= b_end_serial_next;
   end
 
   always @(negedge clk) begin
@@ -240,6 +324,7 @@ module tb;
 
     if (!rst_n) begin
       model_reset();
+      age_reset();
       rsp_next = '0;
       if (axi_req.r_ready || axi_req.b_ready || rd_cmd_ready || wr_ready) begin
         fail("ready asserted in reset");
@@ -249,18 +334,84 @@ module tb;
       end
       prev_stop = 1'b0;
     end else begin
-      // no new AR or AW after a cycle of drain or safe state
+      // no new AR or AW after a cycle of drain, nor from the first cycle of the safe state
       if (prev_stop && axi_req.ar_valid && (!prev_ar_valid || prev_ar_ready)) begin
         fail("new AR while stopped");
       end
       if (prev_stop && axi_req.aw_valid && (!prev_aw_valid || prev_aw_ready)) begin
         fail("new AW while stopped");
       end
-      prev_stop = drain || safe_state;
+      if (safe_state && axi_req.ar_valid &&
+          (!prev_ar_valid || prev_ar_ready || (axi_req.ar != prev_ar))) begin
+        fail("AR presented in the safe state");
+      end
+      if (safe_state && axi_req.aw_valid &&
+          (!prev_aw_valid || prev_aw_ready || (axi_req.aw != prev_aw))) begin
+        fail("AW presented in the safe state");
+      end
+      if (safe_state && (!axi_req.r_ready || !axi_req.b_ready)) fail("ready low in the safe state");
+
+      // transaction ages
+      if (axi_req.ar_valid && (!prev_ar_valid || prev_ar_ready)) begin
+        ar_serial = rd_serial++;
+        rd_txn[ar_serial] = '{
+            start: longint'(cycle),
+            end_at: 0,
+            ended: 0,
+            fired: 0,
+            id: int'(axi_req.ar.id)
+        };
+        rd_order.push_back(ar_serial);
+      end
+      if (axi_req.aw_valid && (!prev_aw_valid || prev_aw_ready)) begin
+        aw_serial = wr_serial++;
+        wr_txn[aw_serial] = '{
+            start: longint'(cycle),
+            end_at: 0,
+            ended: 0,
+            fired: 0,
+            id: int'(axi_req.aw.id)
+        };
+        wr_order.push_back(aw_serial);
+      end
+      if (axi_rsp.r_valid && axi_req.r_ready && (r_end_serial >= 0)) begin
+        rd_txn[r_end_serial].ended  = 1'b1;
+        rd_txn[r_end_serial].end_at = longint'(cycle);
+        rd_ends++;
+      end
+      if (axi_rsp.b_valid && axi_req.b_ready && (b_end_serial >= 0)) begin
+        wr_txn[b_end_serial].ended  = 1'b1;
+        wr_txn[b_end_serial].end_at = longint'(cycle);
+        wr_ends++;
+      end
+      begin
+        int rd_pick;
+        int wr_pick;
+        rd_pick = age_step(rd_txn, rd_order, longint'(cycle));
+        wr_pick = age_step(wr_txn, wr_order, longint'(cycle));
+        if (rd_pick >= 0) begin
+          rd_fired++;
+          rd_fired_on[rd_txn[rd_pick].id]++;
+        end
+        if (wr_pick >= 0) begin
+          wr_fired++;
+          wr_fired_on[wr_txn[wr_pick].id]++;
+        end
+        if ((rd_pick >= 0) || (wr_pick >= 0)) exp_timeout[longint'(cycle)+TimeoutDelay] = 1'b1;
+      end
+      if (fault.timeout) timeouts_seen++;
+      if (fault.timeout != exp_timeout.exists(longint'(cycle))) begin
+        fail($sformatf("bus timeout %0d, expected %0d", fault.timeout, !fault.timeout));
+      end
+      if (exp_timeout.exists(longint'(cycle))) exp_timeout.delete(longint'(cycle));
+
+      prev_stop = drain;
       prev_ar_valid = axi_req.ar_valid;
       prev_ar_ready = axi_rsp.ar_ready;
       prev_aw_valid = axi_req.aw_valid;
       prev_aw_ready = axi_rsp.aw_ready;
+      prev_ar = axi_req.ar;
+      prev_aw = axi_req.aw;
 
       // AR
       if (axi_req.ar_valid && axi_rsp.ar_ready) begin
@@ -269,17 +420,19 @@ module tb;
         rd_queue[axi_req.ar.id].push_back(
             '{id: axi_req.ar.id, addr: longint'(axi_req.ar.addr),
             beats: int'(axi_req.ar.len) + 1, sent: 0,
-            ready_at: cycle + longint'(lat_min + rnd(lat_max - lat_min + 1))});
+            ready_at: cycle + longint'(lat_min + rnd(lat_max - lat_min + 1)), serial: ar_serial});
       end
-      rsp_next.ar_ready = chance(ar_ready_pct);
+      rsp_next.ar_ready = !hold_ar && chance(ar_ready_pct);
 
       // R, one ready burst head chosen at random so that IDs interleave
       if (axi_rsp.r_valid && !axi_req.r_ready) fail("r_ready low");
       r_sent = 1'b0;
       stray_now = 1'b0;
+      r_end_serial_next = -1;
       candidates.delete();
       for (int i = 0; i < NumIds; i++) begin
-        if ((rd_queue[i].size() != 0) && (rd_queue[i][0].ready_at <= cycle)) begin
+        if ((rd_queue[i].size() != 0) && (rd_queue[i][0].ready_at <= cycle) && (i != hold_r_id))
+        begin
           candidates.push_back(AxiIdW'(i));
         end
       end
@@ -299,6 +452,7 @@ module tb;
         last_r_id = id;
         last_r_mid = (rd_queue[id][0].sent != rd_queue[id][0].beats);
         if (rd_queue[id][0].sent == rd_queue[id][0].beats) begin
+          r_end_serial_next = rd_queue[id][0].serial;
           void'(rd_queue[id].pop_front());
         end
         r_sent = 1'b1;
@@ -362,9 +516,9 @@ module tb;
         addr = longint'(axi_req.aw.addr);
         if (!attempts.exists(addr)) attempts[addr] = 0;
         attempts[addr]++;
-        aw_wait.push_back('{id: axi_req.aw.id, addr: addr});
+        aw_wait.push_back('{id: axi_req.aw.id, addr: addr, serial: aw_serial});
       end
-      rsp_next.aw_ready = chance(aw_ready_pct);
+      rsp_next.aw_ready = !hold_aw && chance(aw_ready_pct);
 
       // W, in AW order
       if (axi_req.w_valid && axi_rsp.w_ready) begin
@@ -377,7 +531,7 @@ module tb;
           w_count = 0;
         end
       end
-      rsp_next.w_ready = chance(w_ready_pct);
+      rsp_next.w_ready = !hold_w && chance(w_ready_pct);
 
       while ((aw_wait.size() != 0) && (w_done_bursts.size() != 0)) begin
         aw_entry_t aw;
@@ -394,15 +548,17 @@ module tb;
           resp = fail_resp[aw.addr];
         end
         if (resp == AxiRespOkay) written[aw.addr] = data;
-        b_queue[aw.id].push_back('{resp: resp, ready_at: cycle + 1 + longint'(rnd(b_lat_max))});
+        b_queue[aw.id].push_back('{resp: resp, ready_at: cycle + 1 + longint'(rnd(b_lat_max)),
+                                 serial: aw.serial});
       end
 
       // B, out of order across IDs
       if (axi_rsp.b_valid && !axi_req.b_ready) fail("b_ready low");
       b_sent = 1'b0;
+      b_end_serial_next = -1;
       candidates.delete();
       for (int i = 0; i < NumIds; i++) begin
-        if ((b_queue[i].size() != 0) && (b_queue[i][0].ready_at <= cycle)) begin
+        if ((b_queue[i].size() != 0) && (b_queue[i][0].ready_at <= cycle) && (i != hold_b_id)) begin
           candidates.push_back(AxiIdW'(i));
         end
       end
@@ -415,6 +571,7 @@ module tb;
         rsp_next.b_valid = 1'b1;
         rsp_next.b_id = id;
         rsp_next.b_resp = b.resp;
+        b_end_serial_next = b.serial;
         if (b.resp != AxiRespOkay) wr_err_expected++;
         b_sent = 1'b1;
       end else if (!stray_now && (stray_window_pct != 0) && chance(stray_window_pct)) begin
@@ -732,6 +889,194 @@ module tb;
     check_counts(phase);
   endtask
 
+  // the safety unit raises its enter signal in the cycle before the safe state
+  task automatic enter_safe();
+    safe_enter <= 1'b1;
+    @(posedge clk);
+    safe_enter <= 1'b0;
+    safe_state <= 1'b1;
+  endtask
+
+  // an engine reset ends the safe state: drain, wait for idle, clear
+  task automatic engine_reset(string phase);
+    longint unsigned start;
+    start = cycle;
+    drain <= 1'b1;
+    @(posedge clk);
+    @(negedge clk);
+    while (!idle) begin
+      if (cycle - start > 20_000) $fatal(1, "%s: drain not idle after 20000 cycles", phase);
+      @(negedge clk);
+    end
+    @(posedge clk);
+    clear <= 1'b1;
+    @(posedge clk);
+    clear <= 1'b0;
+    drain <= 1'b0;
+    safe_state <= 1'b0;
+    @(posedge clk);
+    flush_expectations();
+    zero_counts();
+  endtask
+
+  // Safe state entered at each cycle around a held AR. The command needs three bursts, so that
+  // the design would issue the next AR in the cycle of the event if it could.
+  task automatic safe_sweep_read(int unsigned offsets);
+    int unsigned held_at_entry;
+    held_at_entry = 0;
+    lat_min = 2;
+    lat_max = 20;
+    ar_ready_pct = 100;
+    for (int unsigned k = 0; k < offsets; k++) begin
+      hd_rd_cmd_t cmd;
+      read_page++;
+      cmd.addr = AxiAddrW'(ReadBase + read_page * 4 * PageBytes);
+      cmd.beats = 10'(2 * AxiMaxBurstBeats + 3);
+      cmd.tag = '0;
+      cmd.tag.stream = StreamW'(k % UsedStreams);
+      hold_ar = 1'b1;
+      rd_cmd <= cmd;
+      rd_cmd_valid <= 1'b1;
+      do @(negedge clk); while (!rd_cmd_ready);
+      @(posedge clk);
+      rd_cmd_valid <= 1'b0;
+      // the bursts issued before the safe state deliver a prefix of these beats
+      for (int unsigned i = 0; i < cmd.beats; i++) begin
+        exp_beats[cmd.tag.stream].push_back('{addr: longint'(cmd.addr) + longint'(i * Bytes),
+                                            tag: cmd.tag, first: i == 0, last: i == cmd.beats - 1
+                                            });
+      end
+      fork
+        begin
+          repeat (6) @(posedge clk);
+          hold_ar = 1'b0;
+        end
+        begin
+          repeat (k) @(posedge clk);
+          enter_safe();
+          @(negedge clk);
+          if (axi_req.ar_valid) held_at_entry++;
+        end
+      join
+      repeat (200) @(posedge clk);
+      if (!idle) fail($sformatf("safe sweep read %0d: not idle in the safe state", k));
+      engine_reset("safe sweep read");
+    end
+    if (held_at_entry == 0) fail("safe sweep never met a held AR");
+    $display("safe sweep read: %0d entries, %0d with an AR held", offsets, held_at_entry);
+    lat_max = 60;
+    ar_ready_pct = 80;
+  endtask
+
+  // Safe state entered at each cycle of two back-pressured record writes. Every accepted AW must
+  // still send its W beats and get its B before the design is idle.
+  task automatic safe_sweep_write(int unsigned offsets);
+    int unsigned open_at_entry;
+    open_at_entry = 0;
+    for (int unsigned k = 0; k < offsets; k++) begin
+      hold_aw = 1'b1;
+      hold_w  = 1'b1;
+      drive_writes(2, 0, 1'b1);
+      fork
+        begin
+          repeat (4) @(posedge clk);
+          hold_aw = 1'b0;
+          repeat (6) @(posedge clk);
+          hold_w = 1'b0;
+        end
+        begin
+          repeat (k) @(posedge clk);
+          enter_safe();
+          @(negedge clk);
+          if (axi_req.aw_valid || axi_req.w_valid) open_at_entry++;
+        end
+      join
+      repeat (200) @(posedge clk);
+      if (!idle) fail($sformatf("safe sweep write %0d: not idle in the safe state", k));
+      engine_reset("safe sweep write");
+    end
+    if (open_at_entry == 0) fail("safe sweep never met an open write");
+    $display("safe sweep write: %0d entries, %0d with a write open", offsets, open_at_entry);
+  endtask
+
+  // One kind of stall held for hold_cycles while other traffic moves. The reference model
+  // predicts every timeout pulse, and the stalled transaction must be among those that fire.
+  task automatic timeout_case(string phase, int unsigned kind, int unsigned hold_cycles);
+    int unsigned rd_fired_before;
+    int unsigned wr_fired_before;
+    int unsigned held_fired_before;
+    int held_id;
+    int unsigned rd_ends_held;
+    int unsigned wr_ends_held;
+    rd_fired_before = rd_fired;
+    wr_fired_before = wr_fired;
+    held_id = -1;
+    fork
+      traffic(phase, 150, 60, 0);
+      begin
+        repeat (50) @(posedge clk);
+        // a held response is chosen on an ID that has a burst open at the memory
+        while ((kind <= 1) && (held_id < 0)) begin
+          @(negedge clk);
+          for (int i = 0; i < NumIds; i++) begin
+            if ((kind == 0) && (rd_queue[i].size() != 0)) held_id = i;
+            if ((kind == 1) && (i < NumRings) && ((b_queue[i].size() != 0) || write_open(
+                    AxiIdW'(i)
+                ))) begin
+              held_id = i;
+            end
+          end
+        end
+        if (kind == 0) held_fired_before = rd_fired_on[held_id];
+        if (kind == 1) held_fired_before = wr_fired_on[held_id];
+        case (kind)
+          0: hold_r_id = held_id;
+          1: hold_b_id = held_id;
+          2: hold_ar = 1'b1;
+          3: hold_aw = 1'b1;
+          default: hold_w = 1'b1;
+        endcase
+        rd_ends_held = rd_ends;
+        wr_ends_held = wr_ends;
+        repeat (hold_cycles) @(posedge clk);
+        rd_ends_held = rd_ends - rd_ends_held;
+        wr_ends_held = wr_ends - wr_ends_held;
+        hold_r_id = -1;
+        hold_b_id = -1;
+        hold_ar = 1'b0;
+        hold_aw = 1'b0;
+        hold_w = 1'b0;
+      end
+    join
+    case (kind)
+      0: begin
+        if (rd_fired_on[held_id] == held_fired_before) begin
+          fail($sformatf("%s: held read on ID %0d did not fire", phase, held_id));
+        end
+        if (rd_ends_held + wr_ends_held == 0) begin
+          fail($sformatf("%s: no other transaction ended during the hold", phase));
+        end
+      end
+      1: begin
+        if (wr_fired_on[held_id] == held_fired_before) begin
+          fail($sformatf("%s: held write on ring %0d did not fire", phase, held_id));
+        end
+        if (rd_ends_held == 0) fail($sformatf("%s: no read ended during the hold", phase));
+      end
+      2: begin
+        if (rd_fired == rd_fired_before) fail($sformatf("%s: no read fired", phase));
+        if (wr_ends_held == 0) fail($sformatf("%s: no write ended during the hold", phase));
+      end
+      default: begin
+        if (wr_fired == wr_fired_before) fail($sformatf("%s: no write fired", phase));
+        if (rd_ends_held == 0) fail($sformatf("%s: no read ended during the hold", phase));
+      end
+    endcase
+    $display("%s: %0d read and %0d write timeouts, %0d reads and %0d writes ended during the hold",
+             phase, rd_fired - rd_fired_before, wr_fired - wr_fired_before, rd_ends_held,
+             wr_ends_held);
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -813,7 +1158,7 @@ module tb;
       end
       begin
         repeat (300) @(posedge clk);
-        safe_state <= 1'b1;
+        enter_safe();
         @(posedge clk);
         @(negedge clk);
         while (!idle) begin
@@ -828,6 +1173,24 @@ module tb;
         safe_state <= 1'b0;
       end
     join
+
+    // safe state at each cycle of a held AR and of a back-pressured write
+    stray_pct = 0;
+    safe_sweep_read(16);
+    safe_sweep_write(24);
+    stray_pct = 1;
+
+    // bus timeout with one kind of stall at a time and other traffic moving
+    bus_timeout <= 24'd800;
+    @(posedge clk);
+    timeout_case("held read response", 0, 2400);
+    timeout_case("held write response", 1, 2400);
+    timeout_case("ARREADY low", 2, 2400);
+    timeout_case("AWREADY low", 3, 2400);
+    timeout_case("WREADY low", 4, 2400);
+    bus_timeout <= 24'h01_0000;
+    @(posedge clk);
+    if (timeouts_seen == 0) fail("no bus timeout seen");
 
     // drain in mid traffic, then clear
     fork

@@ -86,6 +86,8 @@ module tb;
   logic irq_done;
   logic irq_error;
   logic safe_state;
+  logic safe_enter;
+  logic [BusTimeoutW-1:0] bus_timeout;
   logic [NumRings-1:0] poison_rings;
 
   // self-test job
@@ -137,10 +139,12 @@ module tb;
       .alive_cfg_o       (alive_cfg),
       .own_alive_period_o(own_period),
       .own_alive_hold_o  (own_hold),
+      .bus_timeout_o     (bus_timeout),
       .fault_pair_o      (fault_pair),
       .irq_done_o        (irq_done),
       .irq_error_o       (irq_error),
       .safe_state_o      (safe_state),
+      .safe_enter_o      (safe_enter),
       .poison_rings_o    (poison_rings)
   );
 
@@ -227,6 +231,23 @@ module tb;
       own_last_strobe = cycle;
       own_strobes++;
     end
+  end
+
+  // the enter signal leads the safe state by exactly one cycle
+  logic safe_enter_seen = 1'b0;
+  logic safe_state_seen = 1'b0;
+  int   safe_entries = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (safe_state && !safe_state_seen) begin
+        check(safe_enter_seen, "safe state entered without the enter signal");
+        safe_entries++;
+      end
+      if (safe_enter_seen) check(safe_state, "enter signal without the safe state");
+    end
+    safe_enter_seen = safe_enter;
+    safe_state_seen = safe_state;
   end
 
   // stimulus helpers, every drive happens at the falling edge
@@ -332,6 +353,7 @@ module tb;
       FsEccUncorr: cb_fault.ecc_uncorr = 1'b1;
       FsCfgReject: jobs_fault.cfg_reject = 1'b1;
       FsProgError: jobs_fault.prog_error = 1'b1;
+      FsBusTimeout: axi_fault.timeout = 1'b1;
       default: $fatal(1, "source %0d cannot be pulsed directly", source);
     endcase
     if (source <= FsE2eResync) e2e_fault.stream = stream;
@@ -358,7 +380,7 @@ module tb;
   endtask
 
   task automatic clear_all_status();
-    reg_write(RegFaultStatus, 32'h1F_FFFF);
+    reg_write(RegFaultStatus, 32'h3F_FFFF);
     reg_write(RegIrqStatus, 32'h10F);
     for (int s = 0; s < NumAlive; s++) reg_write(alive_reg(s, OffAliveStatus), 32'hF);
     tick(3);
@@ -374,15 +396,17 @@ module tb;
   task automatic test_reset_values();
     $display("test: reset values");
     reg_expect(RegFaultStatus, 32'h0);
-    reg_expect(RegFaultEnable, 32'h1F_FFFF);
+    reg_expect(RegFaultEnable, 32'h3F_FFFF);
     reg_expect(RegFaultClass0, 32'h5545_5555);
-    reg_expect(RegFaultClass1, 32'h155);
+    reg_expect(RegFaultClass1, 32'h555);
     reg_expect(RegFaultFirst, 32'h0);
     reg_expect(RegIrqStatus, 32'h0);
     reg_expect(RegIrqEnable, 32'h0);
     reg_expect(RegPoisonRings, 32'h0);
     reg_expect(RegOwnAlive, 32'd1000);
     reg_expect(RegSafeStatus, 32'h0);
+    reg_expect(RegBusTimeout, 32'h1_0000);
+    check(bus_timeout == 24'h1_0000, "bus timeout bound after reset");
     reg_expect(RegEccCorr, 32'h0);
     reg_expect(RegEccUncorr, 32'h0);
     reg_expect(RegEccLast, 32'h0);
@@ -403,7 +427,7 @@ module tb;
   task automatic test_register_errors();
     logic [31:0] rdata;
     $display("test: register errors");
-    reg_expect_error(1'b0, 12'h434, '0);
+    reg_expect_error(1'b0, 12'h438, '0);
     reg_expect_error(1'b1, 12'h43C, 32'h1);
     reg_expect_error(1'b1, RegEccLast, 32'h1);
     reg_expect_error(1'b1, RegStLastSig, 32'h1);
@@ -421,11 +445,18 @@ module tb;
     reg_expect_error(1'b1, RegOwnAlive, 32'h0);
     reg_expect_error(1'b1, RegOwnAlive, 32'hFF00_0000);
     reg_expect(RegOwnAlive, 32'd1000);
+    reg_expect_error(1'b1, RegBusTimeout, 32'h0);
+    reg_expect_error(1'b1, RegBusTimeout, 32'hFF00_0000);
+    reg_expect(RegBusTimeout, 32'h1_0000);
+    reg_write(RegBusTimeout, 32'hFFFF_FFFF);
+    reg_expect(RegBusTimeout, 32'hFF_FFFF);
+    check(bus_timeout == 24'hFF_FFFF, "bus timeout bound not at the port");
+    reg_write(RegBusTimeout, 32'h1_0000);
     reg_write(RegFaultEnable, 32'hFFFF_FFFF);
-    reg_expect(RegFaultEnable, 32'h1F_FFFF);
+    reg_expect(RegFaultEnable, 32'h3F_FFFF);
     reg_write(RegFaultClass1, 32'hFFFF_FFAA);
-    reg_expect(RegFaultClass1, 32'h3AA);
-    reg_write(RegFaultClass1, 32'h155);
+    reg_expect(RegFaultClass1, 32'hFAA);
+    reg_write(RegFaultClass1, 32'h555);
     reg_write(alive_reg(2, OffAliveCtrl), 32'hFFFF_FFFF);
     reg_expect(alive_reg(2, OffAliveCtrl), 32'hFF01);
     reg_write(alive_reg(2, OffAliveCtrl), 32'h100);
@@ -516,13 +547,13 @@ module tb;
     check(fault_pair == FaultPairIdle && !safe_state, "class 0 reacted");
     clear_all_status();
 
-    reg_write(RegFaultEnable, 32'h1F_FFFF & ~(32'h1 << FsAxiWrite));
+    reg_write(RegFaultEnable, 32'h3F_FFFF & ~(32'h1 << FsAxiWrite));
     fire(FsAxiWrite);
     tick(4);
     reg_expect(RegFaultStatus, 32'h0);
     reg_expect(RegIrqStatus, 32'h0);
     check(fault_pair == FaultPairIdle, "disabled source reacted");
-    reg_write(RegFaultEnable, 32'h1F_FFFF);
+    reg_write(RegFaultEnable, 32'h3F_FFFF);
 
     reg_write(RegFaultClass0, 32'h5545_5555 | (32'h3 << (2 * FsEccUncorr)));
     fire(FsEccUncorr);
@@ -540,7 +571,7 @@ module tb;
     reg_write(RegFaultClass0, 32'h5545_5555);
     clear_all_status();
 
-    reg_write(RegFaultClass1, 32'h155 | (32'h2 << (2 * (FsCfgReject - 16))));
+    reg_write(RegFaultClass1, 32'h555 | (32'h2 << (2 * (FsCfgReject - 16))));
     fire(FsCfgReject);
     tick(3);
     check(fault_pair == FaultPairFault && safe_state, "class 2 did not enter the safe state");
@@ -565,7 +596,7 @@ module tb;
     check(safe_state, "clear beat a same-cycle class 2 event");
     engine_clear();
     tick(2);
-    reg_write(RegFaultClass1, 32'h155);
+    reg_write(RegFaultClass1, 32'h555);
     clear_all_status();
 
     // raising the class of a bit that is already set
@@ -593,7 +624,7 @@ module tb;
     reg_expect(RegFaultFirst, 32'h8000_0000 | (32'd7 << 8) | FsE2eLength);
     reg_write(RegFaultStatus, 32'h1 << FsE2eLength);
     reg_expect(RegFaultFirst, 32'h8000_0000 | (32'd7 << 8) | FsE2eLength);
-    reg_write(RegFaultStatus, 32'h1F_FFFF);
+    reg_write(RegFaultStatus, 32'h3F_FFFF);
     reg_expect(RegFaultFirst, 32'h0);
 
     fire(FsAxiStray);
@@ -605,10 +636,10 @@ module tb;
 
     // a clear that meets a new event keeps the capture
     pulse_source(FsCbLoad);
-    reg_write(RegFaultStatus, 32'h1F_FFFF);
+    reg_write(RegFaultStatus, 32'h3F_FFFF);
     release_sources();
     reg_expect(RegFaultFirst, 32'h8000_0000 | (32'd9 << 8) | FsAxiStray);
-    reg_write(RegFaultStatus, 32'h1F_FFFF);
+    reg_write(RegFaultStatus, 32'h3F_FFFF);
     reg_expect(RegFaultFirst, 32'h0);
     fire(FsCbLoad);
     tick(2);
@@ -629,8 +660,11 @@ module tb;
     check(fault_count[s] == prior + 1, $sformatf(
           "alive %0d: %0d faults, expected one", s, fault_count[s] - prior));
     check(fault_cycle[s] == judged + AliveInputDelay, $sformatf(
-          "alive %0d: fault judged in cycle %0d, expected %0d", s, fault_cycle[s],
-          judged + AliveInputDelay));
+          "alive %0d: fault judged in cycle %0d, expected %0d",
+          s,
+          fault_cycle[s],
+          judged + AliveInputDelay
+          ));
     check(fault_kinds[s] == kinds, $sformatf(
           "alive %0d: kinds %b, expected %b", s, fault_kinds[s], kinds));
   endtask
@@ -831,13 +865,21 @@ module tb;
     reg_expect(RegFaultStatus, 32'h0);
     check(!own_hold, "watchdog fired at the bound");
 
-    stall_stage(StageMatch, bound + 1);
-    tick(3);
+    // a hang holds the own counter while it lasts
+    own_check_on = 1'b0;
+    stage_mon[StageMatch].busy = 1'b1;
+    stage_mon[StageMatch].moved = 1'b0;
+    tick(bound + 4);
     reg_expect(RegFaultStatus, 32'h1 << FsWatchdog);
     reg_expect(RegSafeStatus, 32'h2);
     check(own_hold, "own counter not held");
+    count   = own_count;
+    strobes = own_strobes;
+    tick(2 * own_period_expected + 10);
+    check(own_count == count && own_strobes == strobes, "own counter moved while held");
 
-    // one pulse per hang, counted through the error interrupt
+    // one pulse per hang, counted through the error interrupt, and the hold stays while any
+    // tripped stage still hangs
     reg_write(RegFaultStatus, 32'h1 << FsWatchdog);
     reg_write(RegIrqStatus, 32'h100);
     stage_mon[StageCov].busy = 1'b1;
@@ -846,20 +888,49 @@ module tb;
     reg_write(RegFaultStatus, 32'h1 << FsWatchdog);
     tick(3 * bound);
     reg_expect(RegFaultStatus, 32'h0);
-    stage_mon[StageCov] = '0;
-
-    // the held counter does not move
-    own_check_on = 1'b0;
-    count = own_count;
-    strobes = own_strobes;
-    tick(200);
+    stage_mon[StageMatch].moved = 1'b1;
+    tick();
+    stage_mon[StageMatch] = '0;
+    tick(4);
+    check(own_hold, "hold ended while a tripped stage still hangs");
+    reg_expect(RegSafeStatus, 32'h2);
     check(own_count == count && own_strobes == strobes, "own counter moved while held");
+
+    // the last tripped stage goes idle, and the counter resumes a whole period later
+    stage_mon[StageCov] = '0;
+    begin
+      longint released;
+      while (own_hold) tick();
+      released = cycle;
+      reg_expect(RegSafeStatus, 32'h0);
+      while (!own_strobe) begin
+        tick();
+        if (cycle - released > 2 * own_period_expected) break;
+      end
+      check(cycle - released == longint'(own_period_expected), $sformatf(
+            "first own step %0d cycles after the hold, period %0d",
+            cycle - released,
+            own_period_expected
+            ));
+      tick();
+      check(own_count == 8'(count + 8'd1), "own counter did not resume from its held value");
+    end
+    own_expect(own_period_expected);
+
+    // an engine reset also ends the hold
+    stage_mon[StageQr].busy = 1'b1;
+    tick(bound + 4);
+    check(own_hold, "own counter not held by the second hang");
     engine_clear();
+    stage_mon[StageQr] = '0;
     tick(2);
     check(!own_hold, "clear did not release the own counter");
     reg_expect(RegSafeStatus, 32'h0);
+    own_check_on = 1'b0;
+    strobes = own_strobes;
     tick(2 * own_period_expected + 2);
     check(own_strobes >= strobes + 2, "own counter did not resume");
+    own_expect(own_period_expected);
     clear_all_status();
 
     // in the safe state every watchdog stays cleared
@@ -968,10 +1039,10 @@ module tb;
 
   // codebook ECC counts and the last word
   task automatic ecc_pulse(bit uncorr, logic [1:0] bank, logic [8:0] addr);
-    cb_fault.ecc_corr = !uncorr;
+    cb_fault.ecc_corr   = !uncorr;
     cb_fault.ecc_uncorr = uncorr;
-    cb_fault.ecc_bank = bank;
-    cb_fault.ecc_addr = addr;
+    cb_fault.ecc_bank   = bank;
+    cb_fault.ecc_addr   = addr;
     tick();
     cb_fault = '0;
   endtask
@@ -997,16 +1068,16 @@ module tb;
     reg_expect(RegFaultStatus, (32'h1 << FsEccCorr) | (32'h1 << FsEccUncorr));
 
     // the counts ignore the enables, a write clears, a same-cycle word counts after the clear
-    reg_write(RegFaultEnable, 32'h1F_FFFF & ~(32'h1 << FsEccCorr));
+    reg_write(RegFaultEnable, 32'h3F_FFFF & ~(32'h1 << FsEccCorr));
     ecc_pulse(1'b0, 2'd3, 9'h1FF);
     reg_expect(RegEccCorr, 32'd5);
-    reg_write(RegFaultEnable, 32'h1F_FFFF);
+    reg_write(RegFaultEnable, 32'h3F_FFFF);
     reg_write(RegEccCorr, 32'h1234);
     reg_expect(RegEccCorr, 32'd0);
     reg_expect(RegEccUncorr, 32'd1);
     reg_expect(RegEccLast, 32'h8003_01FF);
     cb_fault.ecc_uncorr = 1'b1;
-    cb_fault.ecc_addr = 9'h010;
+    cb_fault.ecc_addr   = 9'h010;
     reg_access(1'b1, RegEccUncorr, 32'h0, rdata, error);
     cb_fault = '0;
     check(!error, "ECC_UNCORR write refused");
@@ -1016,6 +1087,55 @@ module tb;
     reg_expect(RegEccUncorr, 32'd1);
     reg_write(RegEccUncorr, 32'h0);
     reg_expect(RegEccUncorr, 32'd0);
+    clear_all_status();
+  endtask
+
+  task automatic test_bus_timeout();
+    $display("test: bus timeout source");
+    fire(FsBusTimeout);
+    tick(3);
+    reg_expect(RegFaultStatus, 32'h1 << FsBusTimeout);
+    reg_expect(RegFaultFirst, 32'h8000_0000 | FsBusTimeout);
+    reg_expect(RegIrqStatus, 32'h100);
+    check(fault_pair == FaultPairFault && !safe_state, "bus timeout is not class 1 at reset");
+    tick(50);
+    reg_expect(RegFaultStatus, 32'h1 << FsBusTimeout);
+    check(fault_pair == FaultPairFault, "bus timeout status did not stick");
+    reg_write(RegFaultStatus, 32'h1 << FsBusTimeout);
+    tick(3);
+    reg_expect(RegFaultStatus, 32'h0);
+    check(fault_pair == FaultPairIdle, "fault pair kept after the clear");
+    clear_all_status();
+
+    // masked
+    reg_write(RegFaultEnable, 32'h3F_FFFF & ~(32'h1 << FsBusTimeout));
+    fire(FsBusTimeout);
+    tick(4);
+    reg_expect(RegFaultStatus, 32'h0);
+    reg_expect(RegIrqStatus, 32'h0);
+    check(fault_pair == FaultPairIdle, "masked bus timeout reacted");
+    reg_write(RegFaultEnable, 32'h3F_FFFF);
+
+    // status only
+    reg_write(RegFaultClass1, 32'h555 & ~(32'h3 << (2 * (FsBusTimeout - 16))));
+    reg_expect(RegFaultClass1, 32'h155);
+    fire(FsBusTimeout);
+    tick(4);
+    reg_expect(RegFaultStatus, 32'h1 << FsBusTimeout);
+    check(fault_pair == FaultPairIdle && !safe_state, "class 0 bus timeout reacted");
+    clear_all_status();
+
+    // safe state
+    reg_write(RegFaultClass1, 32'h555 | (32'h2 << (2 * (FsBusTimeout - 16))));
+    reg_expect(RegFaultClass1, 32'hD55);
+    fire(FsBusTimeout);
+    tick(3);
+    check(fault_pair == FaultPairFault && safe_state,
+          "class 3 bus timeout did not enter the safe state");
+    engine_clear();
+    tick(2);
+    check(!safe_state, "clear did not leave the safe state");
+    reg_write(RegFaultClass1, 32'h555);
     clear_all_status();
   endtask
 
@@ -1174,9 +1294,8 @@ module tb;
 
   logic [ScoreW-1:0] st_scores[$];
 
-  function automatic logic [31:0] expected_signature(hd_job_t job,
-                                                     hd_peak_t [Cfg.NumAngles-1:0] peaks,
-                                                     int count);
+  function automatic logic [31:0] expected_signature(
+      hd_job_t job, hd_peak_t [Cfg.NumAngles-1:0] peaks, int count);
     byte unsigned data[$];
     logic [7:0] edges = '0;
     foreach (st_scores[i]) push_le(data, st_scores[i], 4);
@@ -1244,7 +1363,7 @@ module tb;
     result_valid = 1'b1;
     result_ready = 1'b1;
     tick();
-    result_job = job;
+    result_job   = job;
     result_peaks = peaks;
     result_count = 3'(count);
     result_ready = 1'b0;
@@ -1282,12 +1401,13 @@ module tb;
     reg_write(RegStCodebook, 32'h4000_0100);
     reg_write(RegStExpSig, 32'h0);
     reg_expect(RegStAddrHi, 32'h9A);
-    check(st_desc.snap_addr_lo == 32'h1234_5640 && st_desc.snap_addr_hi == 32'h9A &&
+    check(
+        st_desc.snap_addr_lo == 32'h1234_5640 && st_desc.snap_addr_hi == 32'h9A &&
           st_desc.num_ch == 8'h10 && st_desc.num_basis == 8'h08 && st_desc.num_angles == 8'h04 &&
           st_desc.num_sub == 8'h01 && st_desc.num_snap == 8'h40 && st_desc.num_virt == 8'h20 &&
           st_desc.bank == 8'h10 && st_desc.flags == 8'h02 && st_desc.cw_count == 16'h0100 &&
           st_desc.thr_frac == 16'h4000 && st_desc.tag == '0 && st_desc.reserved == '0,
-          "self-test fields");
+        "self-test fields");
 
     // first run against a zero expectation, then the known answer
     run_self_test(seed + 11, FaultNone, signature, finish);
@@ -1361,6 +1481,7 @@ module tb;
     test_own_counter();
     test_ecc();
     test_prog_error();
+    test_bus_timeout();
     test_st_timer();
     test_st_signature(seed);
     test_alive_random(seed);
@@ -1368,6 +1489,7 @@ module tb;
 
     tick(10);
     if (checks == 0) $fatal(1, "FAIL: no checks made");
+    if (safe_entries == 0) $fatal(1, "FAIL: the safe state was never entered");
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS: %0d checks, %0d cycles", checks, cycle);
     $finish;
