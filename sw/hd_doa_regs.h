@@ -137,6 +137,7 @@
 #define HD_ECC_CORR           0x428u
 #define HD_ECC_UNCORR         0x42Cu
 #define HD_ECC_LAST           0x430u
+#define HD_BUS_TIMEOUT        0x434u
 #define HD_ALIVE(s)           (0x440u + 0x10u * (s))
 #define HD_ALIVE_CTRL(s)      (HD_ALIVE(s) + 0x0u)
 #define HD_ALIVE_WIN_MIN(s)   (HD_ALIVE(s) + 0x4u)
@@ -169,8 +170,13 @@ enum hd_fault_source {
   HD_FS_CFG_REJECT = 17,
   HD_FS_ST_MISMATCH = 18,
   HD_FS_ST_SKIP = 19,
-  HD_FS_PROG_ERROR = 20
+  HD_FS_PROG_ERROR = 20,
+  HD_FS_BUS_TIMEOUT = 21
 };
+
+#define HD_NUM_FAULT_SRC      22u
+#define HD_SAFE_STATUS_SAFE   (1u << 0)
+#define HD_SAFE_STATUS_HOLD   (1u << 1)
 
 #define HD_CLASS_STATUS       0u
 #define HD_CLASS_PAIR         1u
