@@ -710,12 +710,14 @@ CTRL.ENG_RESET during an engine reset           No further effect. The running e
 ST_CTRL, ST_INTERVAL                            At once, as described under self-test
 ST_PASS to ST_OVERRUN, ECC_CORR, ECC_UNCORR     Clear the count
 OWN_ALIVE                                       The new period applies at once
+BUS_TIMEOUT                                     At once, also for the transaction being aged
 ALIVE_CTRL, WIN_MIN, WIN_MAX                    Used from the next cycle, also for the interval already running. Clearing the enable disarms the source
 ==============================================  ========================================================================
 
-Value checks are separate. A write of 0 to CREDIT, OWN_ALIVE or ST_INTERVAL, a
-RING_SIZE outside 1 to 15 and a CB_CMD START for a bank at or above the bank
-count complete with ``pslverr`` and change nothing, but do not touch PROG_ERROR.
+Value checks are separate. A write of 0 to CREDIT, OWN_ALIVE, BUS_TIMEOUT or
+ST_INTERVAL, a RING_SIZE outside 1 to 15 and a CB_CMD START for a bank at or
+above the bank count complete with ``pslverr`` and change nothing, but do not
+touch PROG_ERROR.
 
 Datapath
 ~~~~~~~~
@@ -809,8 +811,10 @@ A stage watchdog trips after WATCHDOG + 1 busy cycles without progress. It
 raises source 16 once per hang, and the stage re-arms when it moves or goes
 idle. The own counter stops whatever FAULT_ENABLE holds, and SAFE_STATUS[1]
 is set, until every tripped stage has moved or gone idle. The counter then
-resumes from the value it held, with its next step OWN_ALIVE cycles later.
-An engine reset and ``rst_ni`` also end the hold.
+resumes from the value it held, with its next step exactly OWN_ALIVE cycles
+after the first cycle in which SAFE_STATUS[1] reads 0. An engine reset and
+``rst_ni`` also end the hold. A hold that began before the safe state lasts
+into it until the tripped stages have moved or gone idle.
 
 Seven stages are watched: hd_cond, hd_cov, hd_qr, hd_match, hd_peak, the
 record assembly of hd_jobs, and the AXI manager. The AXI manager is busy while
@@ -825,11 +829,17 @@ the first cycle of its ``aw_valid`` or of its first ``w_valid``, whichever
 comes first, to its B response. A read or write becomes the oldest when the
 one before it ends, and its age then counts from its own start. When either
 age passes BUS_TIMEOUT cycles, the bus timeout source (21) fires, also while
-other transactions move, and fires once for that transaction. The own alive
-counter keeps counting. A transaction that the interconnect never completes
-can only be recovered by ``rst_ni``, because the engine reset waits for every
-outstanding transaction. The fault pair leaves idle within BUS_TIMEOUT + 32
-cycles of the start of the transaction when the source's class is 1 or 2.
+other transactions move, and fires once for that transaction. Counting the
+first cycle of the valid as cycle 1, a read whose last R beat (or a write
+whose B response) is on the port in cycle BUS_TIMEOUT or earlier does not
+fire, and the oldest one still open in cycle BUS_TIMEOUT + 1 does. A
+transaction already past the bound when it becomes the oldest sets its status
+bit at most 8 cycles after the last R beat or B response of the one before it.
+The own alive counter keeps counting. A transaction that the interconnect
+never completes can only be recovered by ``rst_ni``, because the engine reset
+waits for every outstanding transaction. The fault pair leaves idle within
+BUS_TIMEOUT + 32 cycles of the start of the transaction when the source's
+class is 1 or 2.
 
 Alive monitoring
 ~~~~~~~~~~~~~~~~

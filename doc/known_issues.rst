@@ -159,13 +159,6 @@ Weaknesses
        object by object only when the fault pair is idle at the header beat
        and the object's other fault shows more than 32 cycles later, and
        otherwise by the sticky status of its round.
-   * - Bus watchdog
-     - The AXI manager is watched as one stage, so a read or write that the
-       interconnect never answers trips the watchdog only once every other
-       AXI handshake has stopped for WATCHDOG + 1 cycles. While other streams
-       keep moving, the hung transaction shows only as a job that never
-       finishes. An engine reset drains outstanding transactions and so
-       cannot end while one hangs, and only ``rst_ni`` recovers from it.
    * - Records after a ring stops
      - A record that had passed assembly when its ring's write retries ran
        out is still written after STOPPED is set. It is the record that the
@@ -185,11 +178,3 @@ Weaknesses
      - A descriptor prefetch granted in the cycle in which a DESC_BASE write
        completes still reads from the old base. Found by reading, not by a
        test.
-   * - Safe state entry
-     - ARVALID can first rise in the first cycle of the safe state, because
-       the read was issued on a decision of the cycle of the event. Found by
-       reading, not by a test.
-   * - Own alive counter
-     - After a stage-watchdog hang the own alive counter stays held when the
-       stage moves again, until an engine reset or ``rst_ni``. The
-       specification does not say which is meant.

@@ -211,11 +211,61 @@ Safety interfaces
 
 Fault outputs are one-cycle pulses. ``stage_mon_o.busy`` is high while the
 stage holds a job, ``stage_mon_o.moved`` pulses when a beat enters or leaves it.
-hd_axi is busy whenever it is not idle and moves on any AXI handshake, so a
-transaction that the interconnect never answers is caught by the same
-watchdog.
-hd_safety holds every stage watchdog cleared while the engine is in the safe
-state, and the own alive counter keeps counting there.
+hd_axi is busy whenever it is not idle and moves on any AXI handshake.
+
+Safe-state entry. hd_safety drives ``safe_enter_o`` in every cycle whose
+events put the engine into the safe state in the next cycle (an enabled
+class 2 event, or a set bit raised to class 2). The read and write engines of
+hd_axi issue no burst while ``safe_enter_i``, ``safe_state_i``, ``drain_i`` or
+``clear_i`` is high. An address is registered in the cycle it is issued and
+presented from the next, so no address is presented for the first time in a
+safe-state cycle, whichever path (descriptor, snapshot, codebook or self-test
+read, record write or retry) requested it. An address already presented stays
+until accepted, W beats of every issued write keep flowing, and ``r_ready`` and
+``b_ready`` stay high. Note that ``safe_enter_o`` is combinational from the
+fault inputs of hd_safety to the issue enables of hd_axi, a path across the
+block that must be kept short in layout.
+
+Bus timeout. hd_axi keeps one age tracker per direction (``hd_axi_age``), with
+16 entries for reads, allocated at issue and freed when the burst's last R
+beat is looked up, and 4 entries for writes, indexed by record slot and freed
+by the B response. Each entry stores a free-running 24-bit stamp taken at
+issue and a count of stamp wraps saturating at 2, so the age is exact up to
+twice the stamp range and past every bound above it. An age matrix marks the
+oldest entry, and three registered stages pick it, subtract its stamp and
+compare the age with BUS_TIMEOUT. An entry fires once, and its flag clears
+when the entry is allocated again. The timing, counted from the first cycle
+of the address valid as cycle 1, is in the table.
+
+======================================================  ==============================
+Event                                                   Cycle
+======================================================  ==============================
+Transaction decided as timed out (still open, oldest)   ``BUS_TIMEOUT + 1`` or later
+``fault_o.timeout`` pulse                               3 cycles after that cycle
+FAULT_STATUS[21] set                                    4 cycles after that cycle
+``fault_pair_o`` leaves idle (class 1 or 2)             5 cycles after that cycle
+======================================================  ==============================
+
+The end of a transaction reaches the tracker one cycle after its last R beat
+or B response, and the oldest entry is skipped in that cycle, so the next one
+is judged from the cycle after.
+
+Stage watchdogs and the own alive counter. Each stage keeps a tripped flag
+that is set at the trip and cleared when the stage moves or goes idle, or by
+the engine clear. hd_safety holds the own counter (``own_alive_hold_o``, which
+is SAFE_STATUS[1]) from the cycle after the trip pulse until a cycle in which
+no stage is tripped, and hd_alive restarts the counter's period while it is
+held, so the next step comes exactly OWN_ALIVE cycles after the first cycle in
+which SAFE_STATUS[1] reads 0. In the safe state the watchdog counts are held
+cleared and no stage trips, but a tripped flag set before it stays until its
+stage moves or goes idle.
+
+The unit tests ``unit-axi-large`` and ``unit-axi-small`` check every timeout
+pulse against a reference of the oldest transaction, cycle by cycle, while one
+of R, B, ARREADY, AWREADY or WREADY is held and other traffic moves, and enter
+the safe state at each cycle around a held AR and a back-pressured record
+write. ``unit-safety-large`` and ``unit-safety-small`` check source 21, the
+BUS_TIMEOUT register and the release of the own counter.
 
 Numeric precision
 -----------------
