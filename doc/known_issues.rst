@@ -178,3 +178,13 @@ Weaknesses
      - A descriptor prefetch granted in the cycle in which a DESC_BASE write
        completes still reads from the old base. Found by reading, not by a
        test.
+   * - Safe-state issue path
+     - hd_axi stops issuing in the cycle before the safe state on the enter
+       condition of hd_safety, which is combinational from the fault inputs
+       of hd_safety to the issue enables of hd_axi. Synthesis of the whole
+       design was not run on this RTL, so the slack of that path is not
+       known.
+   * - Bus timeout stamp
+     - The unit test crosses one wrap of the 24-bit stamp. An age spanning
+       two wraps (more than 2^24 cycles), where the wrap count saturates, is
+       covered by reasoning only, because no test runs that long.

@@ -264,7 +264,8 @@ The unit tests ``unit-axi-large`` and ``unit-axi-small`` check every timeout
 pulse against a reference of the oldest transaction, cycle by cycle, while one
 of R, B, ARREADY, AWREADY or WREADY is held and other traffic moves, and enter
 the safe state at each cycle around a held AR and a back-pressured record
-write. ``unit-safety-large`` and ``unit-safety-small`` check source 21, the
+write. The same tests run the tracker alone with its stamp started just below
+the wrap, with ages that span it and an entry started in the wrap cycle. ``unit-safety-large`` and ``unit-safety-small`` check source 21, the
 BUS_TIMEOUT register and the release of the own counter.
 
 Numeric precision

@@ -25,11 +25,22 @@ verilator --binary --timing --assert --x-assign unique --x-initial unique \
   $jobs --Mdir "$out" --top-module tb -o tb $defines \
   -f dv/unit/axi/files.f > "$out/build.log" 2>&1 || { tail -40 "$out/build.log"; exit 1; }
 
+# the age tracker alone, with its stamp started close to the wrap
+verilator --binary --timing --assert --x-assign unique --x-initial unique \
+  -Wno-fatal -Wno-lint -Wno-style \
+  $jobs --Mdir "$out/age" --top-module tb_age -o tb_age \
+  rtl/pkg/hd_pkg.sv rtl/axi/hd_axi_age.sv dv/unit/axi/tb_age.sv > "$out/build_age.log" 2>&1 || {
+  tail -40 "$out/build_age.log"; exit 1; }
+
 for seed in $seeds; do
   echo "seed $seed"
   run_sim "$out/run-$seed.log" "^PASS after" \
     "$out/tb" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 || {
     echo "FAIL $build seed $seed"; exit 1; }
   grep -E "^(mixed|slow|one stream|stray|no retry|safe|held|ARREADY|AWREADY|WREADY|after drain|after reset|PASS)" "$out/run-$seed.log"
+  run_sim "$out/age-$seed.log" "^PASS after" \
+    "$out/age/tb_age" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 || {
+    echo "FAIL $build seed $seed (age tracker)"; exit 1; }
+  grep -E "^(age tracker|PASS)" "$out/age-$seed.log"
 done
 echo "PASS $build"
