@@ -82,7 +82,7 @@ task automatic check_access_rules();
       12'h23C,
       12'h300,
       12'h3FC,
-      12'h434,
+      12'h438,
       12'h43C,
       12'h480,
       12'h4FC,
