@@ -809,7 +809,9 @@ at once.
 
 A stage watchdog trips after WATCHDOG + 1 busy cycles without progress. It
 raises source 16 once per hang, and the stage re-arms when it moves or goes
-idle. The own counter stops whatever FAULT_ENABLE holds, and SAFE_STATUS[1]
+idle. The trip is registered once more than other events on its way to the
+safety unit, so source 16 is raised in the cycle after the trip and its status
+bit is set two cycles after it. The own counter stops whatever FAULT_ENABLE holds, and SAFE_STATUS[1]
 is set, until every tripped stage has moved or gone idle. The counter then
 resumes from the value it held, with its next step exactly OWN_ALIVE cycles
 after the first cycle in which SAFE_STATUS[1] reads 0. An engine reset and

@@ -29,13 +29,6 @@ Failing tests
        ring is outstanding.
    * - ``meet_ringsize-large``
      - As ``meet_ringsize-small``.
-   * - ``meet_watchdog-small``
-     - WATCHDOG lowered below the stall count of a held read trips the stage
-       one cycle late. ``irq_error_o`` rises three cycles after the write's
-       ``pready``, where the specification places the trip in the cycle of
-       ``pready`` and so gives two, as seen after a refused write.
-   * - ``meet_watchdog-large``
-     - As ``meet_watchdog-small``.
    * - ``meet_descbase-small``
      - DESC_BASE_LO and DESC_BASE_HI writes are taken while the ring is
        enabled or has a descriptor read outstanding, with no ``pslverr``,
@@ -44,19 +37,6 @@ Failing tests
        these writes, and the RTL does not refuse them yet.
    * - ``meet_descbase-large``
      - As ``meet_descbase-small``.
-   * - ``bus_timeout-small``
-     - The RTL has no BUS_TIMEOUT register (0x434 answers with ``pslverr``)
-       and no bus timeout source (21), so no held transaction moves the fault
-       pair.
-   * - ``bus_timeout-large``
-     - As ``bus_timeout-small``.
-   * - ``own_alive_hang-small``
-     - After a stage watchdog hang ends because the held read completes and
-       the job runs on, the own alive counter does not step again within
-       three periods and SAFE_STATUS[1] stays set, where the specification
-       resumes the counter one OWN_ALIVE period after the stage moves.
-   * - ``own_alive_hang-large``
-     - As ``own_alive_hang-small``.
 
 Missed targets
 --------------

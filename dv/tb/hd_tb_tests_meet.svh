@@ -1195,10 +1195,11 @@ task automatic test_meet_watchdog();
   repeat (3000) @(posedge clk);
   reg_check(RegFaultStatus, 32'h0, 32'(1 << FsWatchdog), "no watchdog at the reset bound");
 
-  // the trip falls in the cycle of the write's pready, so irq_error_o follows two cycles later
+  // the trip falls in the cycle of the write's pready and reaches the safety unit one cycle
+  // later, so irq_error_o follows three cycles after the pready
   irq_after_write(edge_now() + 2, RegWatchdog, 32'd1000, 1'b0, trip_delay);
-  if (trip_delay != 2) begin
-    fail($sformatf("irq_error_o %0d cycles after the pready of the WATCHDOG write, expected 2",
+  if (trip_delay != 3) begin
+    fail($sformatf("irq_error_o %0d cycles after the pready of the WATCHDOG write, expected 3",
                    trip_delay));
   end
   reg_check(RegFaultStatus, 32'(1 << FsWatchdog), 32'(1 << FsWatchdog),
