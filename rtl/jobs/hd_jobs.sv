@@ -28,10 +28,10 @@ module hd_jobs
     // stream settings and status
     output hd_stream_cfg_t [NumStreams-1:0] stream_cfg_o,
     output logic [NumStreams-1:0] stream_resync_o,
-    output logic [7:0] skip_limit_o,
+    output logic [SkipW-1:0] skip_limit_o,
     input hd_stream_sts_t [NumStreams-1:0] stream_sts_i,
-    output logic [3:0] retry_limit_o,
-    output logic [23:0] watchdog_bound_o,
+    output logic [RetryLimitW-1:0] retry_limit_o,
+    output logic [WatchdogW-1:0] watchdog_bound_o,
 
     // read commands
     output logic rd_cmd_valid_o,
@@ -63,9 +63,9 @@ module hd_jobs
     // codebook banks
     input hd_bank_state_e [Cfg.NumBanks-1:0] bank_state_i,
     output logic bank_use_o,
-    output logic [1:0] bank_use_idx_o,
+    output logic [BankW-1:0] bank_use_idx_o,
     output logic load_req_valid_o,
-    output logic [1:0] load_req_bank_o,
+    output logic [BankW-1:0] load_req_bank_o,
     input logic load_req_ready_i,
 
     // results
@@ -73,7 +73,7 @@ module hd_jobs
     output logic result_ready_o,
     input hd_job_t result_job_i,
     input hd_peak_t [Cfg.NumAngles-1:0] result_peaks_i,
-    input logic [2:0] result_count_i,
+    input logic [AngleCountW-1:0] result_count_i,
 
     // records
     output logic rec_valid_o,
@@ -104,22 +104,22 @@ module hd_jobs
 
   // global settings
   logic enable;
-  logic [3:0] credit_limit;
-  logic [15:0] fetch_delay;
-  logic [15:0] rank_frac;
+  logic [CreditW-1:0] credit_limit;
+  logic [FetchDelayW-1:0] fetch_delay;
+  logic [RatioW-1:0] rank_frac;
   logic [QrW-1:0] rank_floor;
-  logic [1:0] cal_busy;
-  logic [4:0] credits;
+  logic [NumCalSets-1:0] cal_busy;
+  logic [CreditCountW-1:0] credits;
   logic cfg_reject;
   logic rec_retry;
   logic prog_error;
 
   // codebook load
   logic cb_start;
-  logic [1:0] cb_bank;
+  logic [BankW-1:0] cb_bank;
   logic [AxiAddrW-1:0] cb_addr;
   logic cb_busy;
-  logic [1:0] cb_last_bank;
+  logic [BankW-1:0] cb_last_bank;
   logic cb_valid;
   hd_rd_cmd_t cb_cmd;
   logic cb_grant;
@@ -127,21 +127,21 @@ module hd_jobs
   // ring settings and positions
   logic [NumRings-1:0] ring_enable;
   logic [NumRings-1:0] ring_stopped;
-  logic [NumRings-1:0][2:0] ring_prio;
+  logic [NumRings-1:0][RingPrioW-1:0] ring_prio;
   logic [NumRings-1:0][AxiAddrW-1:0] desc_base;
-  logic [NumRings-1:0][3:0] ring_size;
-  logic [NumRings-1:0][15:0] desc_prod;
+  logic [NumRings-1:0][RingSizeW-1:0] ring_size;
+  logic [NumRings-1:0][RingPtrW-1:0] desc_prod;
   logic [NumRings-1:0][AxiAddrW-1:0] cpl_base;
-  logic [NumRings-1:0][15:0] cpl_host_cons;
-  logic [NumRings-1:0][31:0] rec_data_id;
+  logic [NumRings-1:0][RingPtrW-1:0] cpl_host_cons;
+  logic [NumRings-1:0][DataIdW-1:0] rec_data_id;
   logic [NumRings-1:0] cons_wr;
   logic [NumRings-1:0] counter_wr;
-  logic [15:0] position_wdata;
-  logic [NumRings-1:0][15:0] desc_cons;
-  logic [NumRings-1:0][15:0] cpl_prod;
-  logic [NumRings-1:0][15:0] rec_counter;
+  logic [RingPtrW-1:0] position_wdata;
+  logic [NumRings-1:0][RingPtrW-1:0] desc_cons;
+  logic [NumRings-1:0][RingPtrW-1:0] cpl_prod;
+  logic [NumRings-1:0][ObjCntW-1:0] rec_counter;
   logic [NumRings-1:0] ring_idle;
-  logic [NumRings-1:0][1:0] ring_held;
+  logic [NumRings-1:0][PrefetchCountW-1:0] ring_held;
   logic [NumRings-1:0] ring_prefetch;
   logic [NumRings-1:0] ring_stop;
 
@@ -151,10 +151,10 @@ module hd_jobs
   logic [NumRings-1:0] pf_grant;
   logic [NumRings-1:0] head_valid;
   hd_desc_t [NumRings-1:0] head_desc;
-  logic [NumRings-1:0][7:0] head_fault;
-  logic [NumRings-1:0][15:0] head_exp_len;
-  logic [NumRings-1:0][9:0] head_beats;
-  logic [NumRings-1:0][15:0] head_idx;
+  logic [NumRings-1:0][FaultCodeW-1:0] head_fault;
+  logic [NumRings-1:0][ObjLenW-1:0] head_exp_len;
+  logic [NumRings-1:0][ReadBeatsW-1:0] head_beats;
+  logic [NumRings-1:0][RingPtrW-1:0] head_idx;
   logic [NumRings-1:0] space_ok;
   logic [NumRings-1:0] admit;
 
@@ -398,7 +398,7 @@ module hd_jobs
   // verilator lint_off SYNCASYNCNET
   // the checkers below read the reset only to disable themselves
   // admission order of every ring, followed at the record input
-  logic [NumRings-1:0][15:0] expect_idx_q;
+  logic [NumRings-1:0][RingPtrW-1:0] expect_idx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

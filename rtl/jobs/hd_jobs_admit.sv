@@ -9,29 +9,29 @@ module hd_jobs_admit
     input logic clear_i,
 
     // global settings
-    input logic                     enable_i,
-    input logic                     safe_state_i,
-    input logic                     drain_i,
-    input logic [         3:0]      credit_limit_i,
-    input logic [        15:0]      fetch_delay_i,
-    input logic [        15:0]      rank_frac_i,
-    input logic [     QrW-1:0]      rank_floor_i,
-    input logic [NumRings-1:0]      ring_enable_i,
-    input logic [NumRings-1:0][2:0] ring_prio_i,
-    input logic [NumRings-1:0]      poison_rings_i,
+    input logic                                  enable_i,
+    input logic                                  safe_state_i,
+    input logic                                  drain_i,
+    input logic [    CreditW-1:0]                credit_limit_i,
+    input logic [FetchDelayW-1:0]                fetch_delay_i,
+    input logic [     RatioW-1:0]                rank_frac_i,
+    input logic [        QrW-1:0]                rank_floor_i,
+    input logic [   NumRings-1:0]                ring_enable_i,
+    input logic [   NumRings-1:0][RingPrioW-1:0] ring_prio_i,
+    input logic [   NumRings-1:0]                poison_rings_i,
 
     // ring heads
-    input  logic     [NumRings-1:0]       head_valid_i,
+    input  logic     [NumRings-1:0]                 head_valid_i,
     // verilator lint_off UNUSEDSIGNAL
     // reserved bytes and the unused upper bits of the sized fields are dropped
-    input  hd_desc_t [NumRings-1:0]       head_desc_i,
+    input  hd_desc_t [NumRings-1:0]                 head_desc_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic     [NumRings-1:0][ 7:0] head_fault_i,
-    input  logic     [NumRings-1:0][15:0] head_exp_len_i,
-    input  logic     [NumRings-1:0][ 9:0] head_beats_i,
-    input  logic     [NumRings-1:0][15:0] head_idx_i,
-    input  logic     [NumRings-1:0]       space_ok_i,
-    output logic     [NumRings-1:0]       admit_o,
+    input  logic     [NumRings-1:0][FaultCodeW-1:0] head_fault_i,
+    input  logic     [NumRings-1:0][   ObjLenW-1:0] head_exp_len_i,
+    input  logic     [NumRings-1:0][ReadBeatsW-1:0] head_beats_i,
+    input  logic     [NumRings-1:0][  RingPtrW-1:0] head_idx_i,
+    input  logic     [NumRings-1:0]                 space_ok_i,
+    output logic     [NumRings-1:0]                 admit_o,
 
     // self-test job
     input  logic     st_pending_i,
@@ -44,9 +44,9 @@ module hd_jobs_admit
     // codebook banks
     input  hd_bank_state_e [Cfg.NumBanks-1:0] bank_state_i,
     input  logic                              cb_busy_i,
-    input  logic           [             1:0] cb_bank_i,
+    input  logic           [       BankW-1:0] cb_bank_i,
     output logic                              bank_use_o,
-    output logic           [             1:0] bank_use_idx_o,
+    output logic           [       BankW-1:0] bank_use_idx_o,
 
     // staging slots
     input  logic [Cfg.NumSlots-1:0] slot_free_i,
@@ -64,16 +64,15 @@ module hd_jobs_admit
     output hd_job_t job_o,
 
     // returns
-    input  logic       credit_return_i,
-    input  logic       cal_release_i,
-    input  logic       cal_release_set_i,
-    output logic [1:0] cal_busy_o,
-    output logic [4:0] credits_o,
+    input  logic                    credit_return_i,
+    input  logic                    cal_release_i,
+    input  logic                    cal_release_set_i,
+    output logic [  NumCalSets-1:0] cal_busy_o,
+    output logic [CreditCountW-1:0] credits_o,
 
     output logic cfg_reject_o
 );
 
-  localparam int unsigned NumCalSets = 2;
   localparam int unsigned RingIdxW = $clog2(NumRings);
   localparam int unsigned CountW = 5;
 

@@ -9,15 +9,15 @@ module hd_jobs_cbload
 
     // host command
     input  logic                start_i,
-    input  logic [         1:0] bank_i,
+    input  logic [   BankW-1:0] bank_i,
     input  logic [AxiAddrW-1:0] addr_i,
     output logic                busy_o,
-    output logic [         1:0] bank_o,
+    output logic [   BankW-1:0] bank_o,
 
     // bank hand-over
-    output logic       load_req_valid_o,
-    output logic [1:0] load_req_bank_o,
-    input  logic       load_req_ready_i,
+    output logic             load_req_valid_o,
+    output logic [BankW-1:0] load_req_bank_o,
+    input  logic             load_req_ready_i,
 
     // load read
     output logic       cmd_valid_o,

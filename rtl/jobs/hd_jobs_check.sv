@@ -17,11 +17,11 @@ module hd_jobs_check
     // verilator lint_on UNUSEDSIGNAL
 
     // verdict with derived sizes
-    output logic        out_valid_o,
-    output logic        out_buffer_o,
-    output logic [ 7:0] out_fault_o,
-    output logic [15:0] out_exp_len_o,
-    output logic [ 9:0] out_beats_o
+    output logic                  out_valid_o,
+    output logic                  out_buffer_o,
+    output logic [FaultCodeW-1:0] out_fault_o,
+    output logic [   ObjLenW-1:0] out_exp_len_o,
+    output logic [ReadBeatsW-1:0] out_beats_o
 );
 
   localparam int unsigned BusBytes = Cfg.AxiDataW / 8;

@@ -11,14 +11,14 @@ module hd_jobs_rec
     input logic safe_state_i,
 
     // ring settings
-    input logic [NumRings-1:0][        31:0] rec_data_id_i,
-    input logic [NumRings-1:0][AxiAddrW-1:0] cpl_base_i,
-    input logic [NumRings-1:0][         3:0] size_i,
-    input logic [NumRings-1:0]               stopped_i,
-    input logic [NumRings-1:0]               cons_wr_i,
-    input logic [NumRings-1:0]               counter_wr_i,
-    input logic [        15:0]               wdata_i,
-    input logic [NumRings-1:0]               admit_i,
+    input logic [NumRings-1:0][  DataIdW-1:0] rec_data_id_i,
+    input logic [NumRings-1:0][ AxiAddrW-1:0] cpl_base_i,
+    input logic [NumRings-1:0][RingSizeW-1:0] size_i,
+    input logic [NumRings-1:0]                stopped_i,
+    input logic [NumRings-1:0]                cons_wr_i,
+    input logic [NumRings-1:0]                counter_wr_i,
+    input logic [RingPtrW-1:0]                wdata_i,
+    input logic [NumRings-1:0]                admit_i,
 
     // results
     input  logic                         result_valid_i,
@@ -28,7 +28,7 @@ module hd_jobs_rec
     input  hd_job_t                      result_job_i,
     // verilator lint_on UNUSEDSIGNAL
     input  hd_peak_t [Cfg.NumAngles-1:0] result_peaks_i,
-    input  logic     [              2:0] result_count_i,
+    input  logic     [  AngleCountW-1:0] result_count_i,
 
     // records
     output logic            rec_valid_o,
@@ -40,13 +40,13 @@ module hd_jobs_rec
     input  hd_wr_done_t     wr_done_i,
 
     // ring state
-    output logic          [NumRings-1:0][15:0] cpl_prod_o,
-    output logic          [NumRings-1:0][15:0] rec_counter_o,
-    output logic          [NumRings-1:0]       ring_idle_o,
-    output logic          [NumRings-1:0]       stop_o,
-    output logic          [NumRings-1:0]       done_event_o,
-    output logic                               rec_retry_o,
-    output hd_stage_mon_t                      stage_mon_o
+    output logic          [NumRings-1:0][RingPtrW-1:0] cpl_prod_o,
+    output logic          [NumRings-1:0][ ObjCntW-1:0] rec_counter_o,
+    output logic          [NumRings-1:0]               ring_idle_o,
+    output logic          [NumRings-1:0]               stop_o,
+    output logic          [NumRings-1:0]               done_event_o,
+    output logic                                       rec_retry_o,
+    output hd_stage_mon_t                              stage_mon_o
 );
 
   localparam int unsigned MaxPeaks = 4;

@@ -9,14 +9,14 @@ module hd_jobs_ring
     input logic clear_i,
 
     // ring settings
-    input logic                enable_i,
-    input logic                fetch_ok_i,
-    input logic [AxiAddrW-1:0] desc_base_i,
-    input logic [         3:0] size_i,
-    input logic [        15:0] desc_prod_i,
-    input logic [        15:0] cpl_host_cons_i,
-    input logic                cons_wr_i,
-    input logic [        15:0] cons_wdata_i,
+    input logic                 enable_i,
+    input logic                 fetch_ok_i,
+    input logic [ AxiAddrW-1:0] desc_base_i,
+    input logic [RingSizeW-1:0] size_i,
+    input logic [ RingPtrW-1:0] desc_prod_i,
+    input logic [ RingPtrW-1:0] cpl_host_cons_i,
+    input logic                 cons_wr_i,
+    input logic [ RingPtrW-1:0] cons_wdata_i,
 
     // descriptor landing
     input logic                           land_valid_i,
@@ -31,19 +31,19 @@ module hd_jobs_ring
     input  logic       pf_grant_i,
 
     // head of the ring
-    output logic            head_valid_o,
-    output hd_desc_t        head_desc_o,
-    output logic     [ 7:0] head_fault_o,
-    output logic     [15:0] head_exp_len_o,
-    output logic     [ 9:0] head_beats_o,
-    output logic     [15:0] head_idx_o,
-    output logic            space_ok_o,
-    input  logic            admit_i,
+    output logic                      head_valid_o,
+    output hd_desc_t                  head_desc_o,
+    output logic     [FaultCodeW-1:0] head_fault_o,
+    output logic     [   ObjLenW-1:0] head_exp_len_o,
+    output logic     [ReadBeatsW-1:0] head_beats_o,
+    output logic     [  RingPtrW-1:0] head_idx_o,
+    output logic                      space_ok_o,
+    input  logic                      admit_i,
 
     // status
-    output logic [15:0] cons_o,
-    output logic [ 1:0] held_o,
-    output logic        prefetch_o
+    output logic [      RingPtrW-1:0] cons_o,
+    output logic [PrefetchCountW-1:0] held_o,
+    output logic                      prefetch_o
 );
 
   localparam int unsigned NumBuffers = 2;

@@ -7,35 +7,35 @@ module hd_jobs_ring_regs
     input logic clear_i,
 
     // decoded access
-    input  logic        write_i,
-    input  logic [ 1:0] ring_i,
-    input  logic [ 5:0] offset_i,
-    input  logic [31:0] wdata_i,
-    output logic [31:0] rdata_o,
-    output logic        addr_ok_o,
-    output logic        read_only_o,
+    input  logic                      write_i,
+    input  logic [         RingW-1:0] ring_i,
+    input  logic [RingRegOffsetW-1:0] offset_i,
+    input  logic [      RegDataW-1:0] wdata_i,
+    output logic [      RegDataW-1:0] rdata_o,
+    output logic                      addr_ok_o,
+    output logic                      read_only_o,
 
     // ring settings
-    output logic [NumRings-1:0]               ring_enable_o,
-    output logic [NumRings-1:0]               ring_stopped_o,
-    output logic [NumRings-1:0][         2:0] ring_prio_o,
-    output logic [NumRings-1:0][AxiAddrW-1:0] desc_base_o,
-    output logic [NumRings-1:0][         3:0] ring_size_o,
-    output logic [NumRings-1:0][        15:0] desc_prod_o,
-    output logic [NumRings-1:0][AxiAddrW-1:0] cpl_base_o,
-    output logic [NumRings-1:0][        15:0] cpl_host_cons_o,
-    output logic [NumRings-1:0][        31:0] rec_data_id_o,
+    output logic [NumRings-1:0]                ring_enable_o,
+    output logic [NumRings-1:0]                ring_stopped_o,
+    output logic [NumRings-1:0][RingPrioW-1:0] ring_prio_o,
+    output logic [NumRings-1:0][ AxiAddrW-1:0] desc_base_o,
+    output logic [NumRings-1:0][RingSizeW-1:0] ring_size_o,
+    output logic [NumRings-1:0][ RingPtrW-1:0] desc_prod_o,
+    output logic [NumRings-1:0][ AxiAddrW-1:0] cpl_base_o,
+    output logic [NumRings-1:0][ RingPtrW-1:0] cpl_host_cons_o,
+    output logic [NumRings-1:0][  DataIdW-1:0] rec_data_id_o,
 
     // ring positions held elsewhere
-    output logic [NumRings-1:0]       cons_wr_o,
-    output logic [NumRings-1:0]       counter_wr_o,
-    output logic [        15:0]       position_wdata_o,
-    input  logic [NumRings-1:0][15:0] desc_cons_i,
-    input  logic [NumRings-1:0][15:0] cpl_prod_i,
-    input  logic [NumRings-1:0][15:0] rec_counter_i,
-    input  logic [NumRings-1:0]       ring_idle_i,
-    input  logic [NumRings-1:0][ 1:0] ring_held_i,
-    input  logic [NumRings-1:0]       ring_stop_i
+    output logic [NumRings-1:0]                     cons_wr_o,
+    output logic [NumRings-1:0]                     counter_wr_o,
+    output logic [RingPtrW-1:0]                     position_wdata_o,
+    input  logic [NumRings-1:0][      RingPtrW-1:0] desc_cons_i,
+    input  logic [NumRings-1:0][      RingPtrW-1:0] cpl_prod_i,
+    input  logic [NumRings-1:0][       ObjCntW-1:0] rec_counter_i,
+    input  logic [NumRings-1:0]                     ring_idle_i,
+    input  logic [NumRings-1:0][PrefetchCountW-1:0] ring_held_i,
+    input  logic [NumRings-1:0]                     ring_stop_i
 );
 
   logic [NumRings-1:0]       ring_enable_q;

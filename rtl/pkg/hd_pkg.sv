@@ -107,6 +107,19 @@ package hd_pkg;
   localparam int unsigned RankCountW = 4;
   localparam int unsigned FaultPairW = 2;
 
+  // register, ring and admission fields
+  localparam int unsigned RegDataW = 32;
+  localparam int unsigned RingRegOffsetW = 6;
+  localparam int unsigned RingSizeW = 4;
+  localparam int unsigned RingPrioW = 3;
+  localparam int unsigned NumDescBuffers = 2;
+  localparam int unsigned PrefetchCountW = 2;
+  localparam int unsigned CreditW = 4;
+  localparam int unsigned CreditCountW = 5;
+  localparam int unsigned FetchDelayW = 16;
+  localparam int unsigned FaultCodeW = 8;
+  localparam int unsigned NumCalSets = 2;
+
   // alive inputs and the engine's own counter
   localparam int unsigned NumAliveSrc = 4;
   localparam int unsigned AliveCountW = 8;

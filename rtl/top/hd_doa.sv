@@ -23,15 +23,15 @@ module hd_doa
     input  axi_rsp_t axi_rsp_i,
 
     // alive sources
-    input logic [3:0] alive_strobe_i,
-    input logic [3:0][7:0] alive_count_i,
+    input logic [NumAliveSrc-1:0] alive_strobe_i,
+    input logic [NumAliveSrc-1:0][AliveCountW-1:0] alive_count_i,
 
     // own alive counter
-    output logic [7:0] own_alive_count_o,
+    output logic [AliveCountW-1:0] own_alive_count_o,
     output logic own_alive_strobe_o,
 
     // safety outputs
-    output logic [1:0] fault_pair_o,
+    output logic [FaultPairW-1:0] fault_pair_o,
     output logic irq_done_o,
     output logic irq_error_o
 );
