@@ -336,7 +336,10 @@ descriptor (RING_STATUS[7:4] not zero) or has a descriptor read outstanding,
 because those descriptors were read from the slots of the old size. A DESC_CONS
 write drops them, and a read that is still outstanding then completes on the bus
 and is discarded: it raises no fault, and leaves the stream's reference, its
-reference-valid flag and its skip count as they were. DESC_BASE_LO and
+reference-valid flag and its skip count as they were. A descriptor read, also
+one dropped this way, is outstanding from its prefetch until its object has been
+checked, so a write whose ``pready`` comes 13 or more cycles after the read's
+last R beat no longer meets it. DESC_BASE_LO and
 DESC_BASE_HI take a write only while RING_CTRL.ENABLE is clear and the ring
 has no descriptor read outstanding, and refuse it otherwise (PROG_ERROR[r]).
 Descriptors already prefetched stay and are admitted as they were read. RING_STATUS.IDLE is set when no admitted job of the ring is
@@ -949,6 +952,7 @@ Engine reset and a record write in flight         The write completes on the bus
 Engine reset and a record waiting for its retry   The retry is dropped, and the host's scan finds the slot as the failed write left it
 Engine reset and a codebook load                  A load that has not committed when the engine reset ends is dropped, also one started during it, and its bank is INVALID
 DESC_CONS write during an engine reset            Taken by the usual rule, then cleared with the other ring positions when the engine reset ends
+DESC_CONS write and a descriptor read in flight   R beats of the read taken two or more cycles before the write's ``pready`` are checked as usual, and later beats are discarded. A header taken that early keeps any ID, length or counter fault it raised, and the rest of its object changes nothing
 RESYNC and an object of that stream in flight     An object whose header was checked before the RESYNC keeps that result. RESYNC wins over a table write in the same cycle
 Two rings of equal priority                       Round-robin, starting after the ring admitted last
 Admission and a write of a setting it reads       For CTRL.ENABLE, CREDIT, RANK_FRAC, RANK_FLOOR, RING_CTRL and POISON_RINGS, a job admitted in the cycle in which the write's ``pready`` is high, or later, uses the new value, and an earlier job the old one

@@ -19,16 +19,6 @@ Failing tests
      - Misses the accuracy target (below). The test stays in and fails.
    * - ``accuracy-large``
      - Misses the accuracy target (below). The test stays in and fails.
-   * - ``meet_ringsize-small``
-     - A descriptor read that a DESC_CONS write drops while it is still
-       outstanding goes through the stream checks when it lands and sets the
-       reference after a RESYNC, so the read of the same slot that follows
-       fails its counter check (code 0x12), where the specification discards
-       the dropped read. A likely fix is to land a dropped read without its
-       stream check, or to refuse DESC_CONS while a descriptor read of the
-       ring is outstanding.
-   * - ``meet_ringsize-large``
-     - As ``meet_ringsize-small``.
 
 Missed targets
 --------------
@@ -174,8 +164,14 @@ Weaknesses
        description of a stopped ring suggests.
    * - RING_SIZE refusal
      - A RING_SIZE write is refused while a granted descriptor read of the
-       ring is outstanding, which RING_STATUS shows only once the descriptor
-       lands, so the host learns of it from the refusal.
+       ring is outstanding, also one that a DESC_CONS write has dropped.
+       RING_STATUS shows such a read only once its descriptor lands, and a
+       dropped read not at all, so the host learns of it from the refusal.
+   * - Dropped descriptor read
+     - A descriptor read dropped by a DESC_CONS write still raises the AXI
+       read error source when one of its beats returns SLVERR or DECERR,
+       because hd_axi raises it on the beat, before the checker of hd_e2e
+       discards the beat. Found by reading, not by a test.
    * - Engine reset and ECC
      - Codebook reads still in the decoder stages of hd_cb at the engine
        clear are dropped, so ECC_CORR, ECC_UNCORR and ECC_LAST can miss up to

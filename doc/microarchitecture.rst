@@ -80,6 +80,19 @@ in ``addr``), snapshot and self-test payloads are written into staging slot
 ``tag.land``. Landing writes of an object always precede its verdict. Bytes
 past the payload length in the last word are zero.
 
+Each ring has two descriptor buffers, and a buffer is empty, fetching, stale or
+ready. A prefetch grant makes it fetching and the verdict of its read makes it
+ready. A DESC_CONS write makes a ready buffer empty and a fetching one stale,
+and a stale buffer becomes empty when the verdict of its read arrives, which
+hd_jobs then ignores. ``desc_drop_o`` shows the stale buffers of every ring,
+and hd_e2e marks each descriptor beat whose ring and ``tag.land`` name a stale
+buffer when the beat enters the checker. A marked beat still lands and its
+object still gets a verdict, but it raises no fault and writes nothing into the
+stream table. The beats of a read that came in before the write were checked
+as usual, so a header checked by then keeps its faults. A read counts as
+outstanding for RING_SIZE from its grant until its verdict has passed the
+descriptor check of hd_jobs, whether its buffer is fetching or stale.
+
 Counter rule. Let d = (received - reference) mod 2^16 and lim = window +
 skip. The counter passes when d is in [1, lim]. An object commits only when
 every check passes, which sets the reference to its counter and clears the skip

@@ -28,6 +28,7 @@ bind hd_e2e hd_fv_e2e_check #(
     .beat_valid_i   (beat_valid_i),
     .beat_i         (beat_i),
     .beat_data_i    (beat_data_i),
+    .desc_drop_i    (desc_drop_i),
     .stream_cfg_i   (stream_cfg_i),
     .stream_resync_i(stream_resync_i),
     .skip_limit_i   (skip_limit_i),

@@ -10,6 +10,7 @@ module hd_fv_e2e_check
     input logic beat_valid_i,
     input hd_rd_beat_t beat_i,
     input logic [Cfg.AxiDataW-1:0] beat_data_i,
+    input logic [NumRings-1:0][NumDescBuffers-1:0] desc_drop_i,
     input hd_stream_cfg_t [NumStreams-1:0] stream_cfg_i,
     input logic [NumStreams-1:0] stream_resync_i,
     input logic [7:0] skip_limit_i,
@@ -78,6 +79,7 @@ module hd_fv_e2e_check
   logic [15:0] diff;
   logic [8:0] lim;
   logic [7:0] skip_now;
+  logic drop;
   logic crc_ok;
   logic checks_ok;
   logic good;
@@ -99,6 +101,7 @@ module hd_fv_e2e_check
   always_comb begin
     stream = beat_i.tag.stream;
     cur = track_q[stream];
+    drop = (stream < StreamW'(NumRings)) && desc_drop_i[stream[RingW-1:0]][beat_i.tag.land[0]];
     last_bytes = CountW'((ObjHeaderBytes + 32'(beat_i.tag.exp_len)) % BusBytes);
     if (last_bytes == '0) last_bytes = CountW'(BusBytes);
     crc_data = beat_data_i;
@@ -175,6 +178,13 @@ module hd_fv_e2e_check
       end else begin
         next.skip = cap({1'b0, next.skip} + 9'd1, skip_limit_i);
       end
+    end
+
+    // a dropped descriptor read leaves the stream state alone
+    if (drop) begin
+      next.skip = cur.skip;
+      next.ref_cnt = cur.ref_cnt;
+      next.ref_valid = cur.ref_valid;
     end
 
     push = beat_valid_i && beat_i.last;

@@ -84,6 +84,7 @@ module hd_fv_jobs
       .land_data_i      (land_data_i),
       .verdict_valid_i  (verdict_valid_i),
       .verdict_i        (verdict_i),
+      .desc_drop_o      (),
       .slot_free_i      (slot_free_i),
       .slot_claim_o     (),
       .slot_claim_idx_o (),

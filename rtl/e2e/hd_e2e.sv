@@ -14,6 +14,7 @@ module hd_e2e
     input logic beat_valid_i,
     input hd_rd_beat_t beat_i,
     input logic [Cfg.AxiDataW-1:0] beat_data_i,
+    input logic [NumRings-1:0][NumDescBuffers-1:0] desc_drop_i,
 
     // stream settings and status
     input hd_stream_cfg_t [NumStreams-1:0] stream_cfg_i,
@@ -77,6 +78,7 @@ module hd_e2e
       .beat_valid_i   (beat_valid_i),
       .beat_i         (beat_i),
       .beat_data_i    (beat_data_i),
+      .desc_drop_i    (desc_drop_i),
       .stream_cfg_i   (stream_cfg_i),
       .stream_resync_i(stream_resync_i),
       .skip_limit_i   (skip_limit_i),

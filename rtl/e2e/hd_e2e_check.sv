@@ -10,6 +10,7 @@ module hd_e2e_check
     input logic beat_valid_i,
     input hd_rd_beat_t beat_i,
     input logic [Cfg.AxiDataW-1:0] beat_data_i,
+    input logic [NumRings-1:0][NumDescBuffers-1:0] desc_drop_i,
 
     input hd_stream_cfg_t [NumStreams-1:0] stream_cfg_i,
     input logic [NumStreams-1:0] stream_resync_i,
@@ -50,6 +51,7 @@ module hd_e2e_check
     logic first;
     logic last;
     logic err;
+    logic drop;
     logic [ByteIdxW:0] last_bytes;
     logic [CntW-1:0] hdr_cnt;
     logic [CrcW-1:0] hdr_crc;
@@ -99,7 +101,9 @@ module hd_e2e_check
 
   logic s0_valid_q;
   hd_rd_beat_t s0_beat_q;
+  logic s0_drop_q;
   logic [DataW-1:0] s0_data_q;
+  logic beat_drop;
   logic [BeatIdxW-1:0] beat_count_q[NumStreams];
   logic [BeatIdxW-1:0] s0_beat_idx;
   logic [NumStreams-1:0] open_q;
@@ -144,9 +148,15 @@ module hd_e2e_check
     end
   end
 
+  // a descriptor read dropped by a DESC_CONS write lands in a stale buffer, and from the
+  // first beat that arrives after the write it is carried through without its stream checks
+  assign beat_drop = (beat_i.tag.stream < StreamW'(NumRings)) &&
+      desc_drop_i[beat_i.tag.stream[RingW-1:0]][beat_i.tag.land[0]];
+
   always_ff @(posedge clk_i) begin
     if (beat_valid_i) begin
       s0_beat_q <= beat_i;
+      s0_drop_q <= beat_drop;
       s0_data_q <= beat_data_i;
     end
   end
@@ -243,6 +253,7 @@ module hd_e2e_check
       s1_ctl_q.first <= s0_beat_q.first;
       s1_ctl_q.last <= s0_beat_q.last;
       s1_ctl_q.err <= s0_beat_q.err;
+      s1_ctl_q.drop <= s0_drop_q;
       s1_ctl_q.last_bytes <= last_bytes;
       s1_ctl_q.hdr_cnt <= s0_data_q[32+:CntW];
       s1_ctl_q.hdr_crc <= s0_data_q[96+:CrcW];
@@ -510,7 +521,7 @@ module hd_e2e_check
 
     fault_next = '0;
     fault_next.stream = s4_ctl_q.stream;
-    if (s4_valid_q) begin
+    if (s4_valid_q && !s4_ctl_q.drop) begin
       fault_next.id = s4_ctl_q.first && !s4_ctl_q.err && !obj.id_ok;
       fault_next.length = s4_ctl_q.first && !s4_ctl_q.err && !obj.len_ok;
       fault_next.counter = s4_ctl_q.first && !s4_ctl_q.err && !obj.cnt_ok;
@@ -536,8 +547,8 @@ module hd_e2e_check
       fault_o <= '0;
     end else begin
       if (s4_valid_q) begin
-        table_q[s4_ctl_q.stream] <= entry_next;
-        obj_q[s4_ctl_q.stream]   <= obj_next;
+        if (!s4_ctl_q.drop) table_q[s4_ctl_q.stream] <= entry_next;
+        obj_q[s4_ctl_q.stream] <= obj_next;
       end
       for (int unsigned s = 0; s < NumStreams; s++) begin
         if (stream_resync_i[s]) begin

@@ -44,6 +44,7 @@ module hd_jobs
     input logic [Cfg.AxiDataW-1:0] land_data_i,
     input logic verdict_valid_i,
     input hd_verdict_t verdict_i,
+    output logic [NumRings-1:0][NumDescBuffers-1:0] desc_drop_o,
 
     // staging slots
     input logic [Cfg.NumSlots-1:0] slot_free_i,
@@ -142,7 +143,7 @@ module hd_jobs
   logic [NumRings-1:0][ObjCntW-1:0] rec_counter;
   logic [NumRings-1:0] ring_idle;
   logic [NumRings-1:0][PrefetchCountW-1:0] ring_held;
-  logic [NumRings-1:0] ring_prefetch;
+  logic [NumRings-1:0] ring_reading;
   logic [NumRings-1:0] ring_stop;
 
   // ring heads and prefetch
@@ -219,7 +220,7 @@ module hd_jobs
       .rec_counter_i   (rec_counter),
       .ring_idle_i     (ring_idle),
       .ring_held_i     (ring_held),
-      .ring_prefetch_i (ring_prefetch),
+      .ring_reading_i  (ring_reading),
       .ring_stop_i     (ring_stop),
       .safe_state_i    (safe_state_i),
       .idle_i          ((ring_idle == '1) && !cb_busy),
@@ -281,7 +282,8 @@ module hd_jobs
         .admit_i        (admit[r]),
         .cons_o         (desc_cons[r]),
         .held_o         (ring_held[r]),
-        .prefetch_o     (ring_prefetch[r])
+        .reading_o      (ring_reading[r]),
+        .stale_o        (desc_drop_o[r])
     );
   end
 

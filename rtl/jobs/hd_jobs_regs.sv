@@ -72,7 +72,7 @@ module hd_jobs_regs
     input  logic [NumRings-1:0][       ObjCntW-1:0] rec_counter_i,
     input  logic [NumRings-1:0]                     ring_idle_i,
     input  logic [NumRings-1:0][PrefetchCountW-1:0] ring_held_i,
-    input  logic [NumRings-1:0]                     ring_prefetch_i,
+    input  logic [NumRings-1:0]                     ring_reading_i,
     input  logic [NumRings-1:0]                     ring_stop_i,
 
     // status
@@ -410,7 +410,7 @@ module hd_jobs_regs
 
   // writes that meet running state, recorded in PROG_ERROR
   assign ring_busy = ring_enable_o[ring] || !ring_idle_i[ring];
-  assign size_busy = ring_busy || ring_prefetch_i[ring];
+  assign size_busy = ring_busy || (ring_held_i[ring] != '0) || ring_reading_i[ring];
   assign enable_stopped = wdata[0] && ring_stopped_o[ring];
 
   always_comb begin

@@ -43,10 +43,11 @@ module hd_jobs_ring
     // status
     output logic [      RingPtrW-1:0] cons_o,
     output logic [PrefetchCountW-1:0] held_o,
-    output logic                      prefetch_o
+    output logic                      reading_o,
+    output logic [NumDescBuffers-1:0] stale_o
 );
 
-  localparam int unsigned NumBuffers = 2;
+  localparam int unsigned NumBuffers = NumDescBuffers;
   localparam int unsigned ReservedW = 192;
   localparam int unsigned KeepW = $bits(hd_desc_t) - ReservedW;
   localparam int unsigned DescWords = (KeepW + Cfg.AxiDataW - 1) / Cfg.AxiDataW;
@@ -235,11 +236,12 @@ module hd_jobs_ring
   assign cons_o = cons_q;
   assign held_o = 2'(state_q[0] == BufReady) + 2'(state_q[1] == BufReady);
 
-  // a stale read is discarded on arrival, so only live reads and held descriptors count
+  // a read dropped by a DESC_CONS write is still outstanding until its verdict
   always_comb begin
-    prefetch_o = 1'b0;
+    reading_o = 1'b0;
     for (int b = 0; b < NumBuffers; b++) begin
-      if (state_q[b] inside {BufFetch, BufReady}) prefetch_o = 1'b1;
+      stale_o[b] = state_q[b] == BufStale;
+      if (state_q[b] inside {BufFetch, BufStale}) reading_o = 1'b1;
     end
   end
 

@@ -78,6 +78,7 @@ module hd_doa
   logic [Cfg.AxiDataW-1:0] land_data;
   logic verdict_valid;
   hd_verdict_t verdict;
+  logic [NumRings-1:0][NumDescBuffers-1:0] desc_drop;
 
   // staging slots
   logic [Cfg.NumSlots-1:0] slot_free;
@@ -212,6 +213,7 @@ module hd_doa
       .land_data_i      (land_data),
       .verdict_valid_i  (verdict_valid),
       .verdict_i        (verdict),
+      .desc_drop_o      (desc_drop),
       .slot_free_i      (slot_free),
       .slot_claim_o     (slot_claim),
       .slot_claim_idx_o (slot_claim_idx),
@@ -289,6 +291,7 @@ module hd_doa
       .beat_valid_i      (beat_valid),
       .beat_i            (beat),
       .beat_data_i       (beat_data),
+      .desc_drop_i       (desc_drop),
       .stream_cfg_i      (stream_cfg),
       .stream_resync_i   (stream_resync),
       .skip_limit_i      (skip_limit),

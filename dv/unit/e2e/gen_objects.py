@@ -80,8 +80,9 @@ class Vectors:
         return bytes(self.rng.getrandbits(8) for _ in range(length))
 
     # counter rule, applied once per object in arrival order
-    def check(self, stream, obj, exp_len, skip_add, err_beats):
+    def check(self, stream, obj, exp_len, skip_add, err_beats, drop_from=None):
         st = self.streams[stream]
+        ref_before, ref_valid_before = st.ref, st.ref_valid
         data_id, counter, length, _, crc = struct.unpack("<IHHII", obj[:HEADER_BYTES])
         body = obj[:12] + b"\0\0\0\0" + obj[HEADER_BYTES:HEADER_BYTES + exp_len]
         crc_ok = (zlib.crc32(body) & 0xFFFFFFFF) == crc
@@ -130,13 +131,26 @@ class Vectors:
             "resync": final_skip == self.limit and skip != self.limit,
         }
         single_resync = final_skip == self.limit and skip_before != self.limit
+
+        # a dropped read keeps what its header raised before the drop, and changes nothing after
+        if drop_from is not None:
+            quiet = dict.fromkeys(last_fault, False)
+            last_fault = quiet
+            single_resync = False
+            st.ref, st.ref_valid = ref_before, ref_valid_before
+            if drop_from == 0:
+                header_fault = dict(quiet)
+                st.skip = skip_before
+            else:
+                st.skip = skip
         return kind, header_fault, last_fault, single_resync
 
-    def send(self, stream, obj, exp_len, land=0, skip_add=0, err_beats=(), gaps=None):
+    def send(self, stream, obj, exp_len, land=0, skip_add=0, err_beats=(), gaps=None,
+             drop_from=None):
         """Queue the expected verdict, faults and words of one object, then drive it."""
         beats = -(-(HEADER_BYTES + exp_len) // self.bus)
         kind, header_fault, last_fault, single_resync = self.check(
-            stream, obj, exp_len, skip_add, set(err_beats))
+            stream, obj, exp_len, skip_add, set(err_beats), drop_from)
         if beats == 1:
             merged = {key: header_fault[key] or last_fault[key] for key in header_fault}
             merged["resync"] = single_resync
@@ -158,10 +172,14 @@ class Vectors:
                 end = (HEADER_BYTES + exp_len) - k * self.bus
                 for b in range(end, self.bus):
                     chunk[b] = self.rng.getrandbits(8)
+            if k == drop_from:
+                self.emit("T", stream, land, 1)
             self.beat(stream, land, exp_len, skip_add, k == 0, k == beats - 1,
                       k in err_beats, bytes(chunk))
             if gaps and k < beats - 1:
                 self.idle(gaps)
+        if drop_from is not None:
+            self.emit("T", stream, land, 0)
         return kind, words
 
     def beat(self, stream, land, exp_len, skip_add, first, last, err, chunk):
@@ -342,6 +360,8 @@ def build(bus_bytes, slot_bytes):
     v.emit("K", 1, 0, v.hex(words[0], bus_bytes))
     v.emit("E", 1)
 
+    dropped_reads(v)
+
     # random interleaving of five streams with faults
     random_traffic(v, 60)
 
@@ -370,6 +390,38 @@ def build(bus_bytes, slot_bytes):
                Vectors.hex(bytes(record), 64))
     v.emit("Z")
     return v.lines
+
+
+def dropped_reads(v):
+    """Descriptor reads dropped by a DESC_CONS write while outstanding."""
+    length = 48
+    v.resync(0)
+    v.config(0, 0x5EED0000, 1)
+    v.send(0, v.object(0, 600, length), length, land=0)
+    v.send(0, v.object(0, 601, length), length, land=1, drop_from=0)
+    v.send(0, v.object(0, 602, length, bad_crc=True), length, land=1, drop_from=0)
+    v.send(0, v.object(0, 601, length, data_id=0x0BAD0000), length, land=1, drop_from=0)
+    v.drain()
+    v.status(0)
+
+    # the slot read again after the drop commits
+    v.send(0, v.object(0, 601, length), length, land=0)
+
+    # a header checked before the drop keeps its counter fault, and its jump is not taken
+    v.send(0, v.object(0, 700, length), length, land=1, drop_from=1)
+    v.drain()
+    v.status(0)
+    v.send(0, v.object(0, 602, length), length, land=0)
+    v.drain()
+
+    # a read dropped after a RESYNC leaves the reference invalid, so any counter passes next
+    v.resync(0)
+    v.send(0, v.object(0, 900, length), length, land=1, drop_from=0)
+    v.drain()
+    v.status(0)
+    v.send(0, v.object(0, 602, length), length, land=0)
+    v.drain()
+    v.status(0)
 
 
 def interleave(v, *objects, shuffle=False):

@@ -39,6 +39,7 @@ module tb;
   logic beat_valid = 1'b0;
   hd_rd_beat_t beat = '0;
   logic [DataW-1:0] beat_data = '0;
+  logic [NumRings-1:0][NumDescBuffers-1:0] desc_drop = '0;
   hd_stream_cfg_t [NumStreams-1:0] stream_cfg = '0;
   logic [NumStreams-1:0] stream_resync = '0;
   logic [7:0] skip_limit = 8'd4;
@@ -83,6 +84,7 @@ module tb;
       .beat_valid_i      (beat_valid),
       .beat_i            (beat),
       .beat_data_i       (beat_data),
+      .desc_drop_i       (desc_drop),
       .stream_cfg_i      (stream_cfg),
       .stream_resync_i   (stream_resync),
       .skip_limit_i      (skip_limit),
@@ -331,6 +333,11 @@ module tb;
         "L": begin
           fields($fscanf(fd, "%d", value), 1, code);
           skip_limit = 8'(value);
+        end
+        "T": begin
+          fields($fscanf(fd, "%d %d %d", stream, land_idx, value), 3, code);
+          next_cycle();
+          desc_drop[stream][land_idx] = value[0];
         end
         "R": begin
           fields($fscanf(fd, "%d", stream), 1, code);
