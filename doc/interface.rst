@@ -696,6 +696,7 @@ error source. Every other write takes effect as listed.
 Write                                           Outcome
 ==============================================  ========================================================================
 RING_SIZE, DESC_CONS, REC_COUNTER               Taken while the ring is disabled and idle (RING_SIZE also with no descriptor prefetched), refused otherwise (PROG_ERROR[r])
+DESC_BASE_LO, DESC_BASE_HI                      Taken while the ring is disabled and has no descriptor read outstanding, refused otherwise (PROG_ERROR[r])
 RING_CTRL setting ENABLE                        Refused while the ring is stopped (PROG_ERROR[r])
 CB_CMD with START                               Refused while a load is queued or running (PROG_ERROR[4])
 Self-test setup registers                       Refused while a self-test is PENDING or BUSY (PROG_ERROR[5])

@@ -162,11 +162,12 @@ Weaknesses
        host's recovery scan writes again, bit for bit, so nothing is lost or
        duplicated, but the slot is written once more than the specification's
        description of a stopped ring suggests.
-   * - RING_SIZE refusal
-     - A RING_SIZE write is refused while a granted descriptor read of the
-       ring is outstanding, also one that a DESC_CONS write has dropped.
-       RING_STATUS shows such a read only once its descriptor lands, and a
-       dropped read not at all, so the host learns of it from the refusal.
+   * - RING_SIZE and DESC_BASE refusal
+     - A RING_SIZE or DESC_BASE write is refused while a granted descriptor
+       read of the ring is outstanding, also one that a DESC_CONS write has
+       dropped. RING_STATUS shows such a read only once its descriptor lands,
+       and a dropped read not at all, so the host learns of it from the
+       refusal.
    * - Dropped descriptor read
      - A descriptor read dropped by a DESC_CONS write still raises the AXI
        read error source when one of its beats returns SLVERR or DECERR,
@@ -177,10 +178,6 @@ Weaknesses
        clear are dropped, so ECC_CORR, ECC_UNCORR and ECC_LAST can miss up to
        three reads, and an uncorrectable word among them leaves its bank
        VALID until the next read finds it. Found by reading, not by a test.
-   * - DESC_BASE write
-     - A descriptor prefetch granted in the cycle in which a DESC_BASE write
-       completes still reads from the old base. Found by reading, not by a
-       test.
    * - Safe state entry
      - ARVALID can first rise in the first cycle of the safe state, because
        the read was issued on a decision of the cycle of the event. Found by

@@ -90,8 +90,9 @@ buffer when the beat enters the checker. A marked beat still lands and its
 object still gets a verdict, but it raises no fault and writes nothing into the
 stream table. The beats of a read that came in before the write were checked
 as usual, so a header checked by then keeps its faults. A read counts as
-outstanding for RING_SIZE from its grant until its verdict has passed the
-descriptor check of hd_jobs, whether its buffer is fetching or stale.
+outstanding for RING_SIZE and DESC_BASE from its grant until its verdict has
+passed the descriptor check of hd_jobs, whether its buffer is fetching or
+stale.
 
 Counter rule. Let d = (received - reference) mod 2^16 and lim = window +
 skip. The counter passes when d is in [1, lim]. An object commits only when

@@ -136,7 +136,10 @@ module hd_jobs_regs
   logic                                   st_refused;
   logic                                   ring_busy;
   logic                                   size_busy;
+  logic                                   base_busy;
   logic                                   enable_stopped;
+  logic           [   ProgBits-1:0]       state_refused;
+  logic                                   value_refused;
   logic                                   cal_defined;
   logic           [   ProgBits-1:0]       prog_refused;
   logic                                   addr_ok;
@@ -302,24 +305,44 @@ module hd_jobs_regs
 
   assign wdata = (rdata & ~byte_mask) | (acc_wdata_q & byte_mask);
 
-  // refused writes
+  // refused writes, by the state they meet or by their value
+  assign ring_busy = ring_enable_o[ring] || !ring_idle_i[ring];
+  assign size_busy = ring_busy || (ring_held_i[ring] != '0) || ring_reading_i[ring];
+  assign base_busy = ring_enable_o[ring] || ring_reading_i[ring];
+  assign enable_stopped = wdata[0] && ring_stopped_o[ring];
+
+  // a write met by running state is decided here once, for both pslverr and PROG_ERROR
   always_comb begin
-    refused = 1'b0;
-    if (in_global) begin
-      unique case (acc_addr_q)
-        RegCredit: refused = wdata[3:0] == 4'd0;
-        RegCbCmd:  refused = wdata[31] && (cb_busy_i || ({1'b0, wdata[1:0]} >= 3'(Cfg.NumBanks)));
-        default:   refused = 1'b0;
-      endcase
-    end else if (in_ring) begin
-      unique case (ring_offset)
-        OffRingCtrl[5:0]: refused = enable_stopped;
-        OffRingSize[5:0]: refused = size_busy || (wdata == '0) || (wdata > 32'd15);
-        OffDescCons[5:0], OffRecCounter[5:0]: refused = ring_busy;
-        default: refused = 1'b0;
-      endcase
+    state_refused = '0;
+    value_refused = 1'b0;
+    if (acc_write_q) begin
+      if (in_global) begin
+        unique case (acc_addr_q)
+          RegCredit: value_refused = wdata[3:0] == 4'd0;
+          RegCbCmd: begin
+            state_refused[ProgCbCmd] = wdata[31] && cb_busy_i;
+            value_refused = wdata[31] && ({1'b0, wdata[1:0]} >= 3'(Cfg.NumBanks));
+          end
+          default:   ;
+        endcase
+      end else if (in_ring) begin
+        unique case (ring_offset)
+          OffRingCtrl[5:0]: state_refused[3'(ring)] = enable_stopped;
+          OffDescBaseLo[5:0], OffDescBaseHi[5:0]: state_refused[3'(ring)] = base_busy;
+          OffRingSize[5:0]: begin
+            state_refused[3'(ring)] = size_busy;
+            value_refused = (wdata == '0) || (wdata > 32'd15);
+          end
+          OffDescCons[5:0], OffRecCounter[5:0]: state_refused[3'(ring)] = ring_busy;
+          default: ;
+        endcase
+      end
+      state_refused[ProgSelfTest] = st_refused;
+      state_refused[ProgCal] = cal_refused;
     end
   end
+
+  assign refused = (state_refused != '0) || value_refused;
 
   assign local_write = acc_q && (target == TargetLocal) && acc_write_q && addr_ok && !read_only &&
       !refused;
@@ -338,7 +361,7 @@ module hd_jobs_regs
       prdata_q   <= '0;
       fwd_wait_q <= 1'b0;
       if (acc_q) begin
-        if ((target != TargetLocal) && !st_refused && !cal_refused) begin
+        if ((target != TargetLocal) && !refused) begin
           fwd_wait_q   <= 1'b1;
           fwd_target_q <= target;
         end else if (target != TargetLocal) begin
@@ -372,12 +395,12 @@ module hd_jobs_regs
 
   always_comb begin
     safety_reg_req_o = '0;
-    safety_reg_req_o.valid = acc_q && (target == TargetSafety) && !st_refused;
+    safety_reg_req_o.valid = acc_q && (target == TargetSafety) && !refused;
     safety_reg_req_o.write = acc_write_q;
     safety_reg_req_o.addr = acc_addr_q;
     safety_reg_req_o.wdata = acc_wdata_q;
     cal_reg_req_o = '0;
-    cal_reg_req_o.valid = acc_q && (target == TargetCal) && !cal_refused;
+    cal_reg_req_o.valid = acc_q && (target == TargetCal) && !refused;
     cal_reg_req_o.write = acc_write_q;
     cal_reg_req_o.addr = acc_addr_q;
     cal_reg_req_o.wdata = acc_wdata_q;
@@ -408,27 +431,8 @@ module hd_jobs_regs
     end
   end
 
-  // writes that meet running state, recorded in PROG_ERROR
-  assign ring_busy = ring_enable_o[ring] || !ring_idle_i[ring];
-  assign size_busy = ring_busy || (ring_held_i[ring] != '0) || ring_reading_i[ring];
-  assign enable_stopped = wdata[0] && ring_stopped_o[ring];
-
-  always_comb begin
-    prog_refused = '0;
-    if (acc_q && acc_write_q) begin
-      if (in_ring && (acc_addr_q[1:0] == 2'b00)) begin
-        unique case (ring_offset)
-          OffRingCtrl[5:0]: prog_refused[3'(ring)] = enable_stopped;
-          OffRingSize[5:0]: prog_refused[3'(ring)] = size_busy;
-          OffDescCons[5:0], OffRecCounter[5:0]: prog_refused[3'(ring)] = ring_busy;
-          default: ;
-        endcase
-      end
-      if ((acc_addr_q == RegCbCmd) && wdata[31] && cb_busy_i) prog_refused[ProgCbCmd] = 1'b1;
-      if ((target == TargetSafety) && st_refused) prog_refused[ProgSelfTest] = 1'b1;
-      if ((target == TargetCal) && cal_refused) prog_refused[ProgCal] = 1'b1;
-    end
-  end
+  // refused writes recorded in PROG_ERROR
+  assign prog_refused = acc_q ? state_refused : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

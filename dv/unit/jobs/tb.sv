@@ -48,6 +48,7 @@ module tb;
   logic [DataW-1:0] land_data = '0;
   logic verdict_valid = 1'b0;
   hd_verdict_t verdict = '0;
+  logic [NumRings-1:0][NumDescBuffers-1:0] desc_drop;
   logic [Cfg.NumSlots-1:0] slot_free = '1;
   logic slot_claim;
   logic [1:0] slot_claim_idx;
@@ -116,6 +117,7 @@ module tb;
     .land_data_i      (land_data),
     .verdict_valid_i  (verdict_valid),
     .verdict_i        (verdict),
+    .desc_drop_o      (desc_drop),
     .slot_free_i      (slot_free),
     .slot_claim_o     (slot_claim),
     .slot_claim_idx_o (slot_claim_idx),
@@ -176,6 +178,7 @@ module tb;
   hd_rd_cmd_t expect_snap[NumRings][$];
   int unsigned skip_model[NumRings];
   int unsigned ring_size_log2[NumRings];
+  logic [39:0] desc_base_model[NumRings];
   logic [15:0] rec_counter_model[NumRings];
   logic [31:0] rec_id_model[NumRings];
   int unsigned records_seen[NumRings];
@@ -286,7 +289,7 @@ module tb;
   // place one descriptor and predict its token and snapshot read
   task automatic place(int unsigned ring, int unsigned index, hd_desc_t d, hd_e2e_kind_e kind,
                        bit poisoned = 1'b0);
-    logic [39:0] addr = DescBase0 + 40'h100_0000 * ring + 64 * (index % (1 << ring_size_log2[ring]));
+    logic [39:0] addr = desc_base_model[ring] + 64 * (index % (1 << ring_size_log2[ring]));
     hd_job_t t = '0;
     hd_rd_cmd_t c = '0;
     logic [7:0] f = expect_fault(d, kind, poisoned);
@@ -399,6 +402,8 @@ module tb;
 
   bit always_ready = 1'b0;
   bit hold_done = 1'b0;
+  bit hold_desc = 1'b0;
+  bit desc_held = 1'b0;
   localparam int unsigned StOrder = 9;
   int unsigned admit_order[$];
   int unsigned expected_order[$] = '{3, 3, 0, 1, 0, 1};
@@ -426,6 +431,11 @@ module tb;
           fail($sformatf("descriptor read sizes %0d %0d", c.tag.exp_len, c.beats));
         d = desc_mem[c.addr];
         payload = d;
+        if (hold_desc) begin
+          desc_held = 1'b1;
+          wait (!hold_desc);
+          desc_held = 1'b0;
+        end
         repeat ($urandom_range(2, 30)) @(posedge clk);
         for (int w = 0; w < words; w++) begin
           land_valid  <= 1'b1;
@@ -695,6 +705,7 @@ module tb;
 
   task automatic setup_ring(int unsigned ring, int unsigned size_log2, int unsigned level);
     ring_size_log2[ring] = size_log2;
+    desc_base_model[ring] = DescBase0 + 40'h100_0000 * ring;
     wr(ring_reg(ring, OffDescBaseLo), DescBase0[31:0] + 32'h100_0000 * ring);
     wr(ring_reg(ring, OffDescBaseHi), 32'(DescBase0[39:32]));
     wr(ring_reg(ring, OffCplBaseLo), CplBase0[31:0] + 32'h100_0000 * ring);
@@ -755,6 +766,7 @@ module tb;
       records_seen[r] = 0;
       done_events[r] = 0;
       ring_size_log2[r] = 4;
+      desc_base_model[r] = DescBase0 + 40'h100_0000 * r;
     end
     repeat (4) @(posedge clk);
 
@@ -1310,6 +1322,84 @@ module tb;
       rd_check(ring_reg(1, OffRecCounter), 32'(counter + 16'd3));
     end
     $display("stopped ring done");
+
+    // DESC_BASE is refused while the ring is enabled or has a descriptor read outstanding
+    begin
+      int unsigned pulses;
+      logic [39:0] old_base;
+      logic [39:0] new_base;
+      old_base = desc_base_model[2];
+      new_base = old_base + 40'h10_0000;
+      wr(RegCtrl, 32'h0);
+      hold_desc = 1'b1;
+      place(2, 22, good_desc(2, 22), E2eOk);
+      wr(ring_reg(2, OffDescProd), 32'd23);
+      wait (desc_held);
+      pulses = prog_pulses;
+      wr(ring_reg(2, OffDescBaseLo), new_base[31:0], 1'b1);
+      wr(ring_reg(2, OffRingCtrl), 32'h0);
+      wr(ring_reg(2, OffDescBaseLo), new_base[31:0], 1'b1);
+      wr(ring_reg(2, OffDescBaseHi), 32'(new_base[39:32]) + 32'h1, 1'b1);
+      rd_check(ring_reg(2, OffDescBaseLo), old_base[31:0]);
+      rd_check(ring_reg(2, OffDescBaseHi), 32'(old_base[39:32]));
+      repeat (4) @(posedge clk);
+      if (prog_pulses != pulses + 3) fail("DESC_BASE refusals not reported");
+      rd_check(RegProgError, 32'h4);
+      wr(RegProgError, 32'h4);
+      if (desc_drop[2] != '0) fail("a live descriptor read marked as dropped");
+
+      // once the read has landed the write is taken, and the prefetched descriptor keeps the old base
+      hold_desc = 1'b0;
+      wait_prefetched(2, 1);
+      wr(ring_reg(2, OffDescBaseLo), new_base[31:0]);
+      wr(ring_reg(2, OffDescBaseHi), 32'(new_base[39:32]));
+      desc_base_model[2] = new_base;
+      rd_check(ring_reg(2, OffDescBaseLo), new_base[31:0]);
+      rd_check(ring_reg(2, OffRingStatus), 32'h14, 32'hF7);
+      place(2, 23, good_desc(2, 23), E2eOk);
+      wr(ring_reg(2, OffDescProd), 32'd24);
+      wr(ring_reg(2, OffRingCtrl), 32'h01);
+      wr(RegCtrl, 32'h1);
+      wait_cpl(2, 16'd24);
+      if (prog_pulses != pulses + 3) fail("DESC_BASE of a disabled ring with no read out refused");
+    end
+    $display("descriptor base done");
+
+    // a read dropped by DESC_CONS is outstanding until it lands, and is never admitted
+    begin
+      int unsigned pulses;
+      logic [39:0] addr;
+      addr = desc_base_model[2] + 64 * (24 % (1 << ring_size_log2[2]));
+      wr(RegCtrl, 32'h0);
+      hold_desc = 1'b1;
+      d = good_desc(2, 24);
+      d.tag = 32'hBAD0_0024;
+      desc_mem[addr] = d;
+      kind_mem[addr] = E2eOk;
+      wr(ring_reg(2, OffDescProd), 32'd25);
+      wait (desc_held);
+      wr(ring_reg(2, OffRingCtrl), 32'h00);
+      wr(ring_reg(2, OffDescCons), 32'd24);
+      @(negedge clk);
+      if (desc_drop[2] == '0) fail("the read dropped by DESC_CONS is not marked");
+      pulses = prog_pulses;
+      wr(ring_reg(2, OffDescBaseLo), desc_base_model[2][31:0], 1'b1);
+      wr(ring_reg(2, OffRingSize), 32'd4, 1'b1);
+      rd_check(ring_reg(2, OffRingStatus), 32'h04, 32'hF7);
+      hold_desc = 1'b0;
+      wait (desc_drop[2] == '0);
+      wr(ring_reg(2, OffDescBaseLo), desc_base_model[2][31:0]);
+      rd_check(ring_reg(2, OffRingStatus), 32'h04, 32'hF7);
+      repeat (4) @(posedge clk);
+      if (prog_pulses != pulses + 2) fail("refusals during a dropped read not reported");
+      rd_check(RegProgError, 32'h4);
+      wr(RegProgError, 32'h4);
+      place(2, 24, good_desc(2, 24), E2eOk);
+      wr(ring_reg(2, OffRingCtrl), 32'h01);
+      wr(RegCtrl, 32'h1);
+      wait_cpl(2, 16'd25);
+    end
+    $display("dropped descriptor read done");
 
     if (jobs_seen == 0) fail("no job checked");
     for (int r = 0; r < NumRings; r++) begin
