@@ -101,9 +101,12 @@ count. A failed object adds one to the skip count. When an object fails only
 its counter check and d is in [lim + 1, 2^15), the reference still moves to its
 counter and the skip count clears, so a forward jump cannot lock the stream.
 The first object after reset, engine clear or a resync passes the counter
-check with any value. A skip count that reaches the skip limit pulses
-``fault_o.resync`` and holds at the limit. A stream with ``cnt_en`` clear skips
-the counter check.
+check with any value. The skip count can reach the skip limit in two places,
+on a header beat that adds ``tag.skip_add`` and at the failed end of an object.
+``fault_o.resync`` pulses once, in the check of the beat that brings the count
+to the limit, and the count then holds at the limit. A one-beat object whose
+header brings the count to the limit pulses it even when the object commits. A
+stream with ``cnt_en`` clear skips the counter check.
 
 Staging slots (hd_e2e, hd_cond)
 -------------------------------

@@ -517,7 +517,10 @@ module hd_e2e_check
     end
 
     obj_next = obj;
-    resync_pulse = (entry_next.skip == skip_limit_i) && (entry.skip != skip_limit_i);
+    // raised where a header adds the skipped jobs or a failed end adds one, so a one-beat
+    // object that commits still raises what its header added
+    resync_pulse = ((skip_cur == skip_limit_i) && (entry.skip != skip_limit_i)) ||
+        ((entry_next.skip == skip_limit_i) && (skip_cur != skip_limit_i));
 
     fault_next = '0;
     fault_next.stream = s4_ctl_q.stream;

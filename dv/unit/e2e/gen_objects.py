@@ -130,7 +130,8 @@ class Vectors:
             "crc": not any_err and not crc_ok,
             "resync": final_skip == self.limit and skip != self.limit,
         }
-        single_resync = final_skip == self.limit and skip_before != self.limit
+        # a one-beat object raises the resync source where either step reaches the limit
+        single_resync = header_fault["resync"] or last_fault["resync"]
 
         # a dropped read keeps what its header raised before the drop, and changes nothing after
         if drop_from is not None:
@@ -361,6 +362,7 @@ def build(bus_bytes, slot_bytes):
     v.emit("E", 1)
 
     dropped_reads(v)
+    skip_limit_reached(v, bus_bytes)
 
     # random interleaving of five streams with faults
     random_traffic(v, 60)
@@ -422,6 +424,44 @@ def dropped_reads(v):
     v.send(0, v.object(0, 602, length), length, land=0)
     v.drain()
     v.status(0)
+
+
+def skip_limit_reached(v, bus_bytes):
+    """The resync source fires once, where an object or a skipped job brings the count to the
+    limit, also after SKIP_LIMIT is lowered below the count."""
+    stream, slot = 6, 0
+    start = len(v.lines)
+
+    def snapshot(counter, length=8, **options):
+        v.emit("C", slot)
+        v.send(stream, v.object(stream, counter, length, bad_crc=options.pop("bad_crc", False)),
+               length, land=slot, **options)
+        v.drain()
+        v.emit("E", slot)
+
+    v.skip_limit(4)
+    v.resync(stream)
+    v.config(stream, 0x5EED0006, 1)
+    snapshot(10)
+    snapshot(12, skip_add=4)
+    v.status(stream)
+    snapshot(14, skip_add=3, bad_crc=True)
+    snapshot(15, length=2 * bus_bytes, bad_crc=True)
+    snapshot(16, skip_add=2, bad_crc=True)
+    v.status(stream)
+    snapshot(17, length=2 * bus_bytes)
+    snapshot(19, length=2 * bus_bytes, skip_add=3, bad_crc=True)
+    v.skip_limit(2)
+    snapshot(20, bad_crc=True)
+    snapshot(21, bad_crc=True)
+    v.status(stream)
+    snapshot(20)
+    v.status(stream)
+    v.skip_limit(4)
+
+    resyncs = [line for line in v.lines[start:]
+               if line.startswith("F") and line.split()[5:] == ["1", str(stream)]]
+    assert len(resyncs) == 4, resyncs
 
 
 def interleave(v, *objects, shuffle=False):
