@@ -699,6 +699,24 @@ module hd_e2e_check
   a_stream_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     beat_valid_i |-> beat_i.tag.stream < StreamW'(NumStreams));
+
+  // a descriptor read that starts to be dropped stays dropped to its last beat
+  logic [NumRings-1:0] drop_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_open_q <= '0;
+    end else if (clear_i) begin
+      drop_open_q <= '0;
+    end else if (s0_valid_q && (s0_beat_q.tag.stream < StreamW'(NumRings))) begin
+      drop_open_q[s0_beat_q.tag.stream[RingW-1:0]] <= s0_drop_q && !s0_beat_q.last;
+    end
+  end
+
+  a_drop_to_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    s0_valid_q && (s0_beat_q.tag.stream < StreamW'(NumRings)) &&
+        drop_open_q[s0_beat_q.tag.stream[RingW-1:0]] |-> s0_drop_q);
 `endif
 
 endmodule
