@@ -480,8 +480,9 @@ simulator, on an RTL before the current one, every test passed on both builds
 except ``meet_alive``, ``meet_engreset`` and ``meet_ringsize``. The RTL has
 since been fixed for all three. The V results below are of seed 1 on the RTL
 of fc8a87a, with the simulator model that ``make test`` builds, run test by
-test. ``meet_ringsize`` passed in the team simulator at seed 1 on both builds
-on the RTL of d2489e7, and was not run in Verilator on that RTL.
+test. ``meet_ringsize`` passed at seed 1 on the RTL of d2489e7 in the team
+simulator on both builds and in Verilator on the small build, and was not run in
+Verilator on the large build.
 
 ==================  ==============================================================  ============  ============
 Test                Checks                                                          Small         Large
@@ -540,7 +541,7 @@ meet_stop_sweep     A RING_CTRL write of ENABLE with PRIORITY 5 swept across the
                     ends stopped and disabled in every trial. A refused write
                     leaves PRIORITY 0 and sets PROG_ERROR[1], and a taken write
                     sets PRIORITY 5 and leaves PROG_ERROR clear
-meet_ringsize       RING_SIZE of a disabled idle ring is refused with two           V not run,    V not run,
+meet_ringsize       RING_SIZE of a disabled idle ring is refused with two           V pass,       V not run,
                     descriptors prefetched (PROG_ERROR[0]) and with a descriptor    S pass        S pass
                     read outstanding, and is taken once a DESC_CONS write has
                     dropped them and the dropped read has landed. The recovery's
