@@ -19,24 +19,6 @@ Failing tests
      - Misses the accuracy target (below). The test stays in and fails.
    * - ``accuracy-large``
      - Misses the accuracy target (below). The test stays in and fails.
-   * - ``meet_ringsize-small``
-     - A descriptor read that a DESC_CONS write drops while it is still
-       outstanding goes through the stream checks when it lands and sets the
-       reference after a RESYNC, so the read of the same slot that follows
-       fails its counter check (code 0x12), where the specification discards
-       the dropped read. A likely fix is to land a dropped read without its
-       stream check, or to refuse DESC_CONS while a descriptor read of the
-       ring is outstanding.
-   * - ``meet_ringsize-large``
-     - As ``meet_ringsize-small``.
-   * - ``meet_descbase-small``
-     - DESC_BASE_LO and DESC_BASE_HI writes are taken while the ring is
-       enabled or has a descriptor read outstanding, with no ``pslverr``,
-       PROG_ERROR[r] or programming error source, and the ring's next
-       descriptor reads come from the written base. The specification refuses
-       these writes, and the RTL does not refuse them yet.
-   * - ``meet_descbase-large``
-     - As ``meet_descbase-small``.
 
 Missed targets
 --------------
@@ -168,14 +150,17 @@ Weaknesses
        host's recovery scan writes again, bit for bit, so nothing is lost or
        duplicated, but the slot is written once more than the specification's
        description of a stopped ring suggests.
-   * - RING_SIZE refusal
-     - A RING_SIZE write is refused while a granted descriptor read of the
-       ring is outstanding, which RING_STATUS shows only once the descriptor
-       lands, so the host learns of it from the refusal.
-   * - DESC_BASE write
-     - A descriptor prefetch granted in the cycle in which a DESC_BASE write
-       completes still reads from the old base. Found by reading, not by a
-       test.
+   * - RING_SIZE and DESC_BASE refusal
+     - A RING_SIZE or DESC_BASE write is refused while a granted descriptor
+       read of the ring is outstanding, also one that a DESC_CONS write has
+       dropped. RING_STATUS shows such a read only once its descriptor lands,
+       and a dropped read not at all, so the host learns of it from the
+       refusal.
+   * - Dropped descriptor read
+     - A descriptor read dropped by a DESC_CONS write still raises the AXI
+       read error source when one of its beats returns SLVERR or DECERR,
+       because hd_axi raises it on the beat, before the checker of hd_e2e
+       discards the beat. Found by reading, not by a test.
    * - Safe-state issue path
      - hd_axi stops issuing in the cycle before the safe state on the enter
        condition of hd_safety, which is combinational from the fault inputs

@@ -492,13 +492,15 @@ one request by one cycle per trial, and the outcome must change exactly once
 in the sweep, with trials on both sides of the change. At seed 1 in the team
 simulator, on an RTL before the current one, every test passed on both builds
 except ``meet_alive``, ``meet_engreset`` and ``meet_ringsize``. The RTL has
-since been fixed for the first two. The V results below are of seed 1 on the
-RTL of fc8a87a, with the simulator model that ``make test`` builds, run test by
-test. ``meet_ringsize`` still fails on both builds and is listed in Known
-issues. The rows of ``meet_timer``, ``meet_watchdog`` and ``meet_descbase``
-give seed 1 on the RTL of 58ac3b5 in the team simulator four-state from X on
-both builds. ``meet_watchdog`` and ``meet_descbase`` fail on both builds and are
-listed in Known issues as well.
+since been fixed for all three. The V results below are of seed 1 on the RTL
+of fc8a87a, with the simulator model that ``make test`` builds, run test by
+test. ``meet_ringsize`` passed at seed 1 on the RTL of d2489e7 in the team
+simulator on both builds and in Verilator on the small build. The rows of
+``meet_timer``, ``meet_watchdog`` and ``meet_descbase`` give seed 1 on the RTL
+of 58ac3b5 in the team simulator four-state from X on both builds, where
+``meet_watchdog`` and ``meet_descbase`` failed. Both pass on the merged RTL,
+``meet_descbase`` with the DESC_BASE refusal and ``meet_watchdog`` with the
+registered watchdog trip that the specification now states.
 
 ==================  ==============================================================  ============  ============
 Test                Checks                                                          Small         Large
@@ -565,8 +567,8 @@ meet_stop_sweep     A RING_CTRL write of ENABLE with PRIORITY 5 swept across the
                     ends stopped and disabled in every trial. A refused write
                     leaves PRIORITY 0 and sets PROG_ERROR[1], and a taken write
                     sets PRIORITY 5 and leaves PROG_ERROR clear
-meet_ringsize       RING_SIZE of a disabled idle ring is refused with two           V fail,       V fail,
-                    descriptors prefetched (PROG_ERROR[0]) and with a descriptor    S not run     S not run
+meet_ringsize       RING_SIZE of a disabled idle ring is refused with two           V pass,       V not run,
+                    descriptors prefetched (PROG_ERROR[0]) and with a descriptor    S pass        S pass
                     read outstanding, and is taken once a DESC_CONS write has
                     dropped them and the dropped read has landed. The recovery's
                     writes made with a descriptor read out, which lands after the

@@ -9,14 +9,14 @@ module hd_jobs_ring
     input logic clear_i,
 
     // ring settings
-    input logic                enable_i,
-    input logic                fetch_ok_i,
-    input logic [AxiAddrW-1:0] desc_base_i,
-    input logic [         3:0] size_i,
-    input logic [        15:0] desc_prod_i,
-    input logic [        15:0] cpl_host_cons_i,
-    input logic                cons_wr_i,
-    input logic [        15:0] cons_wdata_i,
+    input logic                 enable_i,
+    input logic                 fetch_ok_i,
+    input logic [ AxiAddrW-1:0] desc_base_i,
+    input logic [RingSizeW-1:0] size_i,
+    input logic [ RingPtrW-1:0] desc_prod_i,
+    input logic [ RingPtrW-1:0] cpl_host_cons_i,
+    input logic                 cons_wr_i,
+    input logic [ RingPtrW-1:0] cons_wdata_i,
 
     // descriptor landing
     input logic                           land_valid_i,
@@ -31,22 +31,23 @@ module hd_jobs_ring
     input  logic       pf_grant_i,
 
     // head of the ring
-    output logic            head_valid_o,
-    output hd_desc_t        head_desc_o,
-    output logic     [ 7:0] head_fault_o,
-    output logic     [15:0] head_exp_len_o,
-    output logic     [ 9:0] head_beats_o,
-    output logic     [15:0] head_idx_o,
-    output logic            space_ok_o,
-    input  logic            admit_i,
+    output logic                      head_valid_o,
+    output hd_desc_t                  head_desc_o,
+    output logic     [FaultCodeW-1:0] head_fault_o,
+    output logic     [   ObjLenW-1:0] head_exp_len_o,
+    output logic     [ReadBeatsW-1:0] head_beats_o,
+    output logic     [  RingPtrW-1:0] head_idx_o,
+    output logic                      space_ok_o,
+    input  logic                      admit_i,
 
     // status
-    output logic [15:0] cons_o,
-    output logic [ 1:0] held_o,
-    output logic        prefetch_o
+    output logic [      RingPtrW-1:0] cons_o,
+    output logic [PrefetchCountW-1:0] held_o,
+    output logic                      reading_o,
+    output logic [NumDescBuffers-1:0] stale_o
 );
 
-  localparam int unsigned NumBuffers = 2;
+  localparam int unsigned NumBuffers = NumDescBuffers;
   localparam int unsigned ReservedW = 192;
   localparam int unsigned KeepW = $bits(hd_desc_t) - ReservedW;
   localparam int unsigned DescWords = (KeepW + Cfg.AxiDataW - 1) / Cfg.AxiDataW;
@@ -235,11 +236,12 @@ module hd_jobs_ring
   assign cons_o = cons_q;
   assign held_o = 2'(state_q[0] == BufReady) + 2'(state_q[1] == BufReady);
 
-  // a stale read is discarded on arrival, so only live reads and held descriptors count
+  // a read dropped by a DESC_CONS write is still outstanding until its verdict
   always_comb begin
-    prefetch_o = 1'b0;
+    reading_o = 1'b0;
     for (int b = 0; b < NumBuffers; b++) begin
-      if (state_q[b] inside {BufFetch, BufReady}) prefetch_o = 1'b1;
+      stale_o[b] = state_q[b] == BufStale;
+      if (state_q[b] inside {BufFetch, BufStale}) reading_o = 1'b1;
     end
   end
 

@@ -23,15 +23,15 @@ module hd_doa
     input  axi_rsp_t axi_rsp_i,
 
     // alive sources
-    input logic [3:0] alive_strobe_i,
-    input logic [3:0][7:0] alive_count_i,
+    input logic [NumAliveSrc-1:0] alive_strobe_i,
+    input logic [NumAliveSrc-1:0][AliveCountW-1:0] alive_count_i,
 
     // own alive counter
-    output logic [7:0] own_alive_count_o,
+    output logic [AliveCountW-1:0] own_alive_count_o,
     output logic own_alive_strobe_o,
 
     // safety outputs
-    output logic [1:0] fault_pair_o,
+    output logic [FaultPairW-1:0] fault_pair_o,
     output logic irq_done_o,
     output logic irq_error_o
 );
@@ -79,6 +79,7 @@ module hd_doa
   logic [Cfg.AxiDataW-1:0] land_data;
   logic verdict_valid;
   hd_verdict_t verdict;
+  logic [NumRings-1:0][NumDescBuffers-1:0] desc_drop;
 
   // staging slots
   logic [Cfg.NumSlots-1:0] slot_free;
@@ -216,6 +217,7 @@ module hd_doa
       .land_data_i      (land_data),
       .verdict_valid_i  (verdict_valid),
       .verdict_i        (verdict),
+      .desc_drop_o      (desc_drop),
       .slot_free_i      (slot_free),
       .slot_claim_o     (slot_claim),
       .slot_claim_idx_o (slot_claim_idx),
@@ -295,6 +297,7 @@ module hd_doa
       .beat_valid_i      (beat_valid),
       .beat_i            (beat),
       .beat_data_i       (beat_data),
+      .desc_drop_i       (desc_drop),
       .stream_cfg_i      (stream_cfg),
       .stream_resync_i   (stream_resync),
       .skip_limit_i      (skip_limit),
