@@ -114,7 +114,6 @@ package hd_pkg;
   localparam int unsigned BusTimeoutW = 24;
 
   // register, ring and admission fields
-  localparam int unsigned RegDataW = 32;
   localparam int unsigned RingRegOffsetW = 6;
   localparam int unsigned RingSizeW = 4;
   localparam int unsigned RingPrioW = 3;
