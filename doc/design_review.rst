@@ -281,3 +281,57 @@ the plan was fixed.
        on the tuning seeds stays under 0.025 grid step, half the target.
      - ``accuracy`` at held-out seeds 4 and 5 of both builds, run once after
        the widths were fixed
+
+Findings from reading the RTL
+-----------------------------
+
+These faults were found by reading the RTL against the specification, not by
+a failing test. Each was fixed and got its test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RD1
+     - Codebook reads still in the decoder stages of hd_cb at the engine clear
+       were dropped, so ECC_CORR, ECC_UNCORR and ECC_LAST missed up to three
+       reads, and an uncorrectable word among them left its bank VALID.
+     - medium
+     - The engine clear also waits for an idle output of hd_cb.
+     - ``unit-front`` (clear during flipped reads), ``ecc_drain``,
+       ``review_cb_drain``
+   * - RD2
+     - A descriptor prefetch granted in the cycle in which a DESC_BASE write
+       completed still read from the old base.
+     - low
+     - DESC_BASE_LO and DESC_BASE_HI are refused while the ring is enabled or
+       has a descriptor read outstanding.
+     - ``meet_descbase``, ``unit-jobs``
+   * - RD3
+     - ARVALID could first rise in the first cycle of the safe state, because
+       the read was issued on a decision of the cycle of the event.
+     - medium
+     - hd_axi issues no new address on the safety unit's enter condition, in
+       the cycle before the safe state.
+     - ``safe_entry_read``, ``safe_entry_write``, ``unit-axi``, the bus
+       protocol checker of the testbench
+   * - RD4
+     - After a stage-watchdog hang the own alive counter stayed held when the
+       stage moved again, until an engine reset, which the specification did
+       not state.
+     - low
+     - The specification holds the counter while the hang lasts, and the
+       counter resumes one period after the stages move.
+     - ``own_alive_hang``, ``unit-safety``
+   * - RD5
+     - A one-beat object whose skip count, with the skipped jobs added on its
+       header, reached SKIP_LIMIT raised no resync source when it committed.
+     - low
+     - The resync source is raised in the cycle of the object or skipped job
+       that brings the count to the limit.
+     - ``unit-e2e`` (skip limit cases)
