@@ -328,10 +328,3 @@ a failing test. Each was fixed and got its test.
      - The specification holds the counter while the hang lasts, and the
        counter resumes one period after the stages move.
      - ``own_alive_hang``, ``unit-safety``
-   * - RD5
-     - A one-beat object whose skip count, with the skipped jobs added on its
-       header, reached SKIP_LIMIT raised no resync source when it committed.
-     - low
-     - The resync source is raised in the cycle of the object or skipped job
-       that brings the count to the limit.
-     - ``unit-e2e`` (skip limit cases)
