@@ -273,66 +273,99 @@ the classifier below.
 Word length
 ~~~~~~~~~~~
 
-The 20-bit CORDIC word of the requirements was widened to 24 bits because it
-cannot reach the accuracy target, since with 20-bit basis and QR words the
-emulation misses the peak indices of 55 of 1,025 qualifying scenes (5.4%) in
-the small build and 40 of 698 (5.7%) in the large build at seed 1, against 5
-(0.5%) and 1 (0.1%) at 24 bits. The basis word, the residuals, the stored
-rows and the CORDIC data path all grew by four bits, and the basis keeps its
-largest part four bits below the top of the word.
+The 20-bit CORDIC word of the requirements cannot reach the accuracy target.
+With 20-bit basis and QR words the emulation misses the peak indices of 55 of
+1,025 qualifying scenes (5.4%) in the small build and 40 of 698 (5.7%) in the
+large build at seed 1. A 24-bit word meets the index target, but one to three
+matched peaks per accuracy run still land past 0.05 grid step, and each of
+them needs both the basis rounding and the array. The quadratic interpolation
+is poorly conditioned on a dense codebook, because the curvature between
+neighbouring codewords is about a thousandth of the peak score, so the offset
+target needs score errors about ten times smaller than the index target does.
 
-The micro-rotation count, the CORDIC fraction bits and the width of the Q^H
-rows handed to hd_match were then chosen from the stage error budget below.
-Once the words are 24 bits wide, the count has no visible effect from 22 to
-28 micro-rotations, and six fraction bits keep the micro-rotation adder at 32
-bits. Four fraction bits raise the score error. Rounding Q^H to 20 bits moves
-the median score error by at most 6% and keeps the multipliers and the score
-scale of hd_match. At 18 bits the error grows by an eighth (large) to a half
-(small), and at 16 bits it doubles or more. The figures below quantize every
-stage as built except for the steps and fraction bits given, with Q^H at 24
-bits, and give the median score error, index misses and offset misses as
-small / large.
+The basis word, the residuals passed between processors, the stored rows and
+the CORDIC data path are therefore widened together, and the basis keeps its
+largest part four bits below the top of the word. The micro-rotation count
+grows with them, because the angle left after the last micro-rotation is
+multiplied by r_00, and each added word bit pays only with about one more
+micro-rotation. The chosen width and count are the smallest whose worst offset
+error over six tuning runs stays under 0.025 grid step, half the target, with
+at least 99% of the qualifying scenes matching the model's peak indices in
+every run. A margin is required rather than zero misses, because a width that
+misses now and then passes three seeds by chance too often. The tuning runs
+are seeds 1, 2 and 3 of both builds, with 2,000 scenes each as ``dv/run.sh``
+generates them for the accuracy test (1,025, 1,034 and 976 qualifying scenes
+in the small build, 698, 683 and 693 in the large build). Seeds 4 and 5 are
+held out and run once on the RTL.
 
-=====  =========  =============  ==============  ==============
-Steps  Fraction   Error median   Index misses    Offset misses
-       bits       (ppm)
-=====  =========  =============  ==============  ==============
-22     4          1.97 / 4.45    1 / 0           1 / 1
-22     5          1.74 / 3.82    7 / 0           3 / 4
-22     6          1.81 / 3.79    5 / 1           1 / 2
-22     7          1.76 / 3.74    6 / 1           0 / 2
-22     8          1.79 / 3.78    6 / 2           1 / 3
-24     4          1.95 / 4.57    4 / 2           5 / 5
-24     5          1.64 / 4.02    2 / 1           2 / 7
-24     6          1.66 / 3.70    1 / 2           3 / 4
-24     7          1.62 / 3.58    3 / 2           3 / 5
-24     8          1.60 / 3.69    2 / 3           3 / 5
-26     4          2.04 / 5.15    3 / 2           3 / 8
-26     5          1.77 / 4.02    3 / 2           1 / 3
-26     6          1.65 / 3.78    5 / 2           2 / 4
-26     7          1.65 / 3.61    4 / 0           3 / 5
-26     8          1.60 / 3.64    4 / 1           2 / 3
-28     4          2.25 / 5.57    3 / 2           5 / 13
-28     5          1.79 / 4.16    2 / 3           1 / 4
-28     6          1.70 / 3.77    4 / 1           3 / 5
-28     7          1.63 / 3.62    4 / 2           3 / 6
-28     8          1.61 / 3.70    2 / 1           2 / 2
-=====  =========  =============  ==============  ==============
+The sweep covered words of 24 to 28 bits at 22, 24, 26 and 28
+micro-rotations, and 23, 25 and 27 micro-rotations at 26 and 27 bits, each
+with five and six CORDIC fraction bits. Every other stage is quantized as
+built, Q^H enters hd_match at 20 bits, and the rank floor is 0x10 at a basis
+scale of bit 19, scaled with the word. Each cell gives the figure at five /
+six fraction bits. Offset misses are summed over the six runs, and the index
+match is that of the worst run.
 
-At 22 micro-rotations and six fraction bits, the Q^H width gives:
+====  =====  ===================  =============  ======================
+Word  Steps  Worst offset (step)  Offset misses  Lowest index match (%)
+====  =====  ===================  =============  ======================
+24    22     0.1679 / 0.1053      24 / 15        99.32 / 99.51
+24    24     0.1659 / 0.1559      26 / 24        99.56 / 99.71
+24    26     0.1697 / 0.1965      22 / 25        99.56 / 99.51
+24    28     0.1392 / 0.1841      26 / 27        99.57 / 99.61
+25    22     0.1474 / 0.1566      6 / 4          99.57 / 99.71
+25    24     0.1269 / 0.1505      4 / 4          99.41 / 99.80
+25    26     0.1054 / 0.1065      3 / 5          99.56 / 99.41
+25    28     0.1106 / 0.1020      6 / 3          99.71 / 99.56
+26    22     0.0563 / 0.0522      2 / 1          99.80 / 99.69
+26    23     0.0828 / 0.0608      2 / 1          99.59 / 99.86
+26    24     0.0691 / 0.0818      2 / 1          99.69 / 99.69
+26    25     0.0383 / 0.0436      0 / 0          99.85 / 99.90
+26    26     0.0421 / 0.0627      0 / 1          99.80 / 99.69
+26    27     0.0371 / 0.0343      0 / 0          99.71 / 99.69
+26    28     0.0353 / 0.0361      0 / 0          99.86 / 99.69
+27    22     0.0481 / 0.0422      0 / 0          99.80 / 99.80
+27    23     0.0292 / 0.0285      0 / 0          99.90 / 99.80
+27    24     0.0190 / 0.0293      0 / 0          99.80 / 99.80
+27    25     0.0214 / 0.0222      0 / 0          99.90 / 99.80
+27    26     0.0367 / 0.0309      0 / 0          99.90 / 99.90
+27    28     0.0248 / 0.0333      0 / 0          99.90 / 99.90
+28    22     0.0443 / 0.0509      0 / 1          99.80 / 99.86
+28    24     0.0118 / 0.0138      0 / 0          99.86 / 99.90
+28    26     0.0130 / 0.0116      0 / 0          100.00 / 100.00
+28    28     0.0207 / 0.0119      0 / 0          100.00 / 100.00
+====  =====  ===================  =============  ======================
 
-=========  =============  ==============
-Q^H bits   Error median   Index misses
-           (ppm)
-=========  =============  ==============
-16         7.11 / 8.39    7 / 1
-18         2.72 / 4.30    5 / 1
-20         1.91 / 3.76    5 / 1
-22         1.83 / 3.83    5 / 1
-24         1.81 / 3.79    5 / 1
-=========  =============  ==============
+The choice is a 27-bit word with 24 micro-rotations and five fraction bits,
+which gives a worst offset error of 0.0190 grid step and no offset miss. Its
+micro-rotation adder is 34 bits wide (27, 2 guard and 5 fraction bits). Four
+fraction bits also pass at this width and count (0.0228 step, a 33-bit
+adder), with less margin. No 26-bit row passes. From 25 micro-rotations up
+the 26-bit word misses no offset at five fraction bits, but its worst error
+stays at 0.035 step or more. Note that the worst offset error of one word varies by up to
+a factor of two between neighbouring counts (0.019 to 0.037 at 27 bits),
+because it is set by the single most sensitive peak of the six runs. At 28
+bits it stays at or below 0.021 from 24 micro-rotations up.
 
-The offset misses do not change with the Q^H width (1 / 2).
+The width of the Q^H rows handed to hd_match does not matter at the chosen
+word. With 27 bits, 24 micro-rotations and five fraction bits, Q^H of 18, 20,
+22 and 24 bits gives a worst offset error of 0.0199, 0.0190, 0.0194 and 0.0194
+step, so Q^H stays at 20 bits and hd_match is unchanged.
+
+No make target produces these figures. They come from these commands, run by
+hand (and likewise seeds 2 and 3 and the large build)::
+
+   python3 dv/scripts/hd_scene.py --build small --jobs 2000 --seed 1 \
+       --out build/num/scenes_small_1.txt
+   python3 dv/scripts/hd_errbudget.py --words 24,25,26,27,28 \
+       --iters 22,24,26,28 --fracs 5,6 \
+       --scenes build/num/scenes_small_1.txt --scenes build/num/scenes_small_2.txt \
+       --scenes build/num/scenes_small_3.txt --scenes build/num/scenes_large_1.txt \
+       --scenes build/num/scenes_large_2.txt --scenes build/num/scenes_large_3.txt
+
+The refinements ran ``--words 26 --iters 23,25,27`` and ``--words 27 --iters
+23,25`` in the same way, and the chosen row with ``--fracs 4`` and with
+``--qh-widths 18,22,24``.
 
 Stage error budget
 ~~~~~~~~~~~~~~~~~~

@@ -2,6 +2,7 @@
 """Score error and miss rates of the accuracy scenes, by stage and by datapath width."""
 
 import argparse
+import itertools
 
 import numpy as np
 
@@ -20,6 +21,12 @@ NARROW = dict(DESIGN, basis=NARROW_BASIS, qr=NARROW_QR, qh=None)
 ITERS = [22, 24, 26, 28]
 FRACS = [4, 5, 6, 7, 8]
 QH_WIDTHS = [16, 18, 20, 22, 24]
+
+
+def word_design(word, iters, frac, qh_width):
+    """The datapath as built with other basis and QR words, the basis four bits below the top."""
+    return dict(DESIGN, basis=dict(DESIGN["basis"], msb=word - 5),
+                qr=dict(QR, word=word, iters=iters, frac=frac), qh={"width": qh_width})
 
 
 def cordic(iters, frac):
@@ -67,6 +74,19 @@ def misses(reference, results):
         seen = {p[0] for p in result["peaks"]}
         matched += sum(1 for p in peaks if p[0] in seen)
     return index, qualifying, offset, matched
+
+
+def worst_offset(reference, results):
+    """Largest offset error of a peak found at a model peak's index, in grid steps."""
+    worst = 0.0
+    for (peaks, qualifies), result in zip(reference, results):
+        if not qualifies:
+            continue
+        found = {index: offset for index, offset, _ in result["peaks"]}
+        for index, offset, _ in peaks:
+            if index in found:
+                worst = max(worst, abs(found[index] - offset) / 32768.0)
+    return worst
 
 
 def score_error(reference, exact, results):
@@ -117,16 +137,56 @@ def measure(name, precision, scenes, codebook, reference, exact, floor):
 HEADER = ("quantized", "error median", "error p95", "index misses", "offset misses")
 
 
+def word_sweep(runs, words, iters, fracs, qh_widths, floor):
+    """Worst offset error and index matches over several accuracy runs, per word and CORDIC."""
+    rows = []
+    for word, count, frac, qh_width in itertools.product(words, iters, fracs, qh_widths):
+        precision = word_design(word, count, frac, qh_width)
+        worst = 0.0
+        lowest = 100.0
+        offsets = 0
+        for _, codebook, scenes in runs:
+            reference = [(s["peaks"], s["qualifies"]) for s in scenes]
+            results = hd_fixed.run(scenes, codebook, precision, floor)
+            index, qualifying, offset, _ = misses(reference, results)
+            lowest = min(lowest, 100.0 * (qualifying - index) / qualifying)
+            offsets += offset
+            worst = max(worst, worst_offset(reference, results))
+        rows.append((word, count, frac, word + QR["guard"] + frac, qh_width,
+                     f"{lowest:.2f}%", offsets, f"{worst:.4f}"))
+        print(*rows[-1], flush=True)
+    return rows
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--scenes", required=True, help="scene file of an accuracy run")
+    parser.add_argument("--scenes", required=True, action="append",
+                        help="scene file of an accuracy run, given more than once for --words")
     parser.add_argument("--floor", type=lambda v: int(v, 0), default=hd_model.RANK_FLOOR,
                         help="RANK_FLOOR in the scale of a basis whose largest part is at bit 19")
     parser.add_argument("--sweep", action="store_true",
                         help="also sweep micro-rotations, fraction bits and the Q^H width")
+    parser.add_argument("--words", type=lambda v: [int(w) for w in v.split(",")],
+                        help="sweep these basis and QR words over every scene file instead")
+    parser.add_argument("--iters", type=lambda v: [int(w) for w in v.split(",")],
+                        default=[QR["iters"]], help="micro-rotation counts of the word sweep")
+    parser.add_argument("--fracs", type=lambda v: [int(w) for w in v.split(",")],
+                        default=[QR["frac"]], help="CORDIC fraction bits of the word sweep")
+    parser.add_argument("--qh-widths", type=lambda v: [int(w) for w in v.split(",")],
+                        default=[DESIGN["qh"]["width"]], help="Q^H widths of the word sweep")
     args = parser.parse_args()
 
-    build, codebook, scenes = hd_fixed.read_scenes(args.scenes)
+    if args.words:
+        runs = [hd_fixed.read_scenes(path) for path in args.scenes]
+        names = ", ".join(f"{build} {len([s for s in scenes if s['qualifies']])}"
+                          for build, _, scenes in runs)
+        table(f"Word sweep over {len(runs)} runs (qualifying scenes: {names})",
+              ("word", "steps", "fraction bits", "adder bits", "Q^H bits", "lowest index match",
+               "offset misses", "worst offset (step)"),
+              word_sweep(runs, args.words, args.iters, args.fracs, args.qh_widths, args.floor))
+        return
+
+    build, codebook, scenes = hd_fixed.read_scenes(args.scenes[0])
     reference = [(s["peaks"], s["qualifies"]) for s in scenes]
     exact = hd_fixed.run(scenes, codebook, FLOAT, args.floor)
     for scene, result in zip(scenes, exact):
