@@ -221,7 +221,7 @@ Offset   Name             Access  Reset         Fields
 0x014    STATUS           RO      9             [0] IN_SERVICE, [1] SAFE, [2] RESET_BUSY, [3] IDLE
 0x018    CREDIT           RW      build         [3:0] admission credit (0 refused, reset 4 large, 5 small), [31:16] fetch delay in cycles
 0x01C    RANK_FRAC        RW      100           [15:0] rank fraction (unsigned 0.16)
-0x020    RANK_FLOOR       RW      10            [23:0] absolute floor on r_kk
+0x020    RANK_FLOOR       RW      14            [26:0] absolute floor on r_kk
 0x024    WATCHDOG         RW      10000         [23:0] stage watchdog bound in cycles
 0x028    RETRY            RW      3             [3:0] record write retries
 0x02C    SKIP_LIMIT       RW      10            [7:0] skip count limit
@@ -482,15 +482,15 @@ Cycles                                  Large  Small
 ======================================  =====  =====
 Fetch to the last snapshot beat         464    432
 Verdict, hd_cond and hd_cov             415    85
-QR array                                812    396
-Front end                               1,691  913
+QR array                                874    426
+Front end                               1,753  943
 Window at C = 4                         2,048  1,024
 Window at C = 5                         2,560  1,280
 ======================================  =====  =====
 
-At C = 4 the large build has about 360 cycles of the window to spare. The
-small build has about 110, which the hand-off cycles between the units and the
-spread of the budget figures can use up, so it takes C = 5 and has about 370
+At C = 4 the large build has about 295 cycles of the window to spare. The
+small build has about 80, which the hand-off cycles between the units and the
+spread of the budget figures can use up, so it takes C = 5 and has about 340
 to spare. The large build cannot take C = 5, because the latency from the
 last snapshot beat is about 512 x C - 164 at 100-cycle reads plus 910 cycles
 of match, peak search and record, which is about 2,790 at C = 4 and 3,300 at
@@ -738,8 +738,8 @@ Basis. The covariance R is accumulated over all L x S vectors. With
 forward-backward averaging enabled the basis is ``B[i][k] = (R[i][k] +
 conj(R[N-1-i][N-1-k])) / 2`` for k below Kb, otherwise ``B[i][k] = R[i][k]``.
 B is multiplied by the power of two that brings its largest real or imaginary
-part into [2^19, 2^20), which does not change Q, and every part is then
-rounded to an integer, a half rounding up. The QR takes B in 24-bit words.
+part into [2^22, 2^23), which does not change Q, and every part is then
+rounded to an integer, a half rounding up. The QR takes B in 27-bit words.
 
 Orthonormalization. Q and R come from the complex Givens QR of B, with every
 r_kk real and non-negative. A rotation whose input is exactly zero is the
@@ -748,9 +748,9 @@ identity. Column k is kept when r_kk is at least RANK_FLOOR
 exists for an exactly rank-deficient B (a zero channel, identical channels, an
 all-zero block), where the array leaves only rounding residue in r_kk. The
 largest residue seen on an exactly dependent column in the QR unit test's rank
-cases of both builds is 8 (``make test``, tests ``unit-qr-small`` and
+cases of both builds is 10 (``make test``, tests ``unit-qr-small`` and
 ``unit-qr-large``, which check the array against its model bit for bit), and
-the reset value 0x10 is twice that. The rank is the number of columns with
+the reset value 0x14 is twice that. The rank is the number of columns with
 r_kk at least RANK_FLOOR and at least ``(max_r * RANK_FRAC) >> 16``, where
 max_r is the largest r_jj and the product is truncated. The record's low-rank flag is set when the rank is below Kb, and a job of rank
 zero reports no peaks.

@@ -146,12 +146,12 @@ hd_cond emits, for every snapshot l and every subarray s in order, the vector
 
 hd_cov emits the N rows of the basis B (N by Kb) in ``QrW``-bit words, entries
 past Kb zero. B is scaled so that its largest real or imaginary part lies at
-bit 19, four bits below the top of the 24-bit word.
+bit 22, four bits below the top of the 27-bit word.
 
 hd_qr emits the Kb rows of Q^H, each of N entries (zero past N), with r_kk in
 ``qh_rdiag_o`` and ``qh_row_valid_o`` set when r_kk is at least the absolute
 floor. Rows below the floor are zero. Q^H entries are 20-bit words (``QhW``),
-and a row of unit norm has norm 2^17. r_kk is a 24-bit word (``QrW``) in the
+and a row of unit norm has norm 2^17. r_kk is a 27-bit word (``QrW``) in the
 scale of B. Rank and ``low_rank`` are valid on the last beat of a job.
 
 Each row processor of hd_qr holds three CORDIC pipelines (phase, real Givens
@@ -169,8 +169,8 @@ and at least the rank fraction of the largest r_jj) and ``low_rank`` (rank
 below Kb).
 
 The basis rows, the residuals passed between processors, the stored rows and
-the CORDIC data path of hd_qr are 24-bit words, and identity columns enter at
-a quarter of full scale (2^21). A pipeline runs 22 micro-rotations
+the CORDIC data path of hd_qr are 27-bit words, and identity columns enter at
+a quarter of full scale (2^24). A pipeline runs 24 micro-rotations
 (``CordicIters``), one per cycle, and two cycles of gain correction. Its
 outputs saturate after the last register, and every reader registers them. A
 micro-rotation forms both the sum and the difference of each pair and selects
@@ -179,7 +179,7 @@ Each adder also forms its upper quarter for both carries. Every entry of Q^H
 is rounded to nearest and saturated to 20 bits as it enters its shadow row.
 
 The written-back entry is forwarded to the next row, so each input row
-occupies ``max(Kb + N, 25)`` cycles (``CordicIters`` + 3). The results below
+occupies ``max(Kb + N, 27)`` cycles (``CordicIters`` + 3). The results below
 come from ``make test`` (tests ``unit-qr-large`` and ``unit-qr-small``), with
 bases back to back at the largest size and hd_match always ready. The latency
 runs from the first basis row taken to the last row of Q^H taken.
@@ -187,8 +187,8 @@ runs from the first basis row taken to the last row of Q^H taken.
 =====  ===================  =============
 Build  Initiation interval  Array latency
 =====  ===================  =============
-Large  400 cycles           812 cycles
-Small  200 cycles           396 cycles
+Large  432 cycles           874 cycles
+Small  216 cycles           426 cycles
 =====  ===================  =============
 
 hd_match takes the rows of Q^H in ``QhW``-bit parts, in which a unit row has
@@ -235,17 +235,17 @@ rounding to nearest takes a half upward throughout.
        whose exponent is never positive.
    * - hd_cov
      - The 40-bit covariance is exact. The basis is shifted so that its
-       largest part lies at bit 19 of the 24-bit word, and a right shift
+       largest part lies at bit 22 of the 27-bit word, and a right shift
        rounds to nearest.
    * - hd_qr
-     - Each CORDIC pipeline carries 32 bits (24, 2 guard and 6 fraction bits)
-       through 22 micro-rotations whose shifts truncate. The gain correction
+     - Each CORDIC pipeline carries 34 bits (27, 2 guard and 5 fraction bits)
+       through 24 micro-rotations whose shifts truncate. The gain correction
        multiplies by 10188014 x 2^-24 in three 8-bit slices, each product
        truncated 6 bits below the output LSB, then rounds to nearest and
        saturates. The phase rotation hands its result to the Givens rotations
-       with 4 more fraction bits, so an element is rounded to the 24-bit word
+       with 4 more fraction bits, so an element is rounded to the 27-bit word
        once per processor. The residuals passed between processors and the
-       stored rows are 24-bit words. A row of Q^H leaves rounded to nearest
+       stored rows are 27-bit words. A row of Q^H leaves rounded to nearest
        at ``QhW`` = 20 bits and saturated to plus or minus 2^19 - 1, so a
        unit row has norm 2^17.
    * - hd_match
@@ -366,6 +366,33 @@ hand (and likewise seeds 2 and 3 and the large build)::
 The refinements ran ``--words 26 --iters 23,25,27`` and ``--words 27 --iters
 23,25`` in the same way, and the chosen row with ``--fracs 4`` and with
 ``--qh-widths 18,22,24``.
+
+The RTL takes the choice through ``QrW`` (27) in ``hd_pkg`` and
+``CordicIters`` (24) and ``CordicFrac`` (5) in ``hd_qr_pkg``. hd_cov, every
+processor, shadow row and CORDIC stage of hd_qr, and RANK_FLOOR follow these
+names. The split adder of a micro-rotation grows from 32 to 34 bits, a
+26-bit lower part and an 8-bit upper quarter formed for both carries. Each
+micro-rotation is still one adder between two registers, and the direction
+still selects after the adders, so the stored-entry loop is as long in cycles
+as before, three cycles more than the micro-rotation count. ``make synth-unit
+UNIT=hd_qr`` meets 450 MHz with 150 ps held back by +47 ps, and its latest
+path is the gain correction after the last micro-rotation. hd_cov meets it by +1 ps, with its latest path in the MAC
+accumulation. The synthesized area of hd_qr grows by about 15%.
+
+RANK_FLOOR keeps its own rule, twice the largest rounding residue that the
+array leaves in r_kk of an exactly dependent column. At 27 bits and 24
+micro-rotations the rank cases of the QR unit test leave at most 10 in the
+large build and 6 in the small build, so the reset value is 0x14 in the new
+scale of B. The residue was measured with the unit test's model, which matches
+the array bit for bit, and no accuracy result was used.
+
+Each added micro-rotation lengthens the array latency by about N + 2 Kb
+cycles. The QR unit test measures 874 cycles in the large build and 426 in the
+small build, 62 and 30 more than at 22 micro-rotations, and initiation
+intervals of 432 and 216 cycles against 512 and 256. The front end of the
+admission credit derivation becomes 1,753 cycles (large) and 943 (small), which
+leaves about 295 cycles of the 2,048-cycle window at C = 4 and about 340 of the
+1,280-cycle window at C = 5, so both credit reset values stand.
 
 Stage error budget
 ~~~~~~~~~~~~~~~~~~

@@ -583,7 +583,7 @@ meet_admit          A CB_CMD START of bank 1, a calibration write and a         
                     POISON_RINGS and still holds a bank that START names, and one
                     admitted in the first cycle of the access phase refuses the
                     calibration write
-meet_rank_copy      RANK_FLOOR written to FFFFFF after a ring 0 job is admitted     V pass,       V pass,
+meet_rank_copy      RANK_FLOOR written to all ones after a ring 0 job is admitted   V pass,       V pass,
                     and before a ring 1 job is. The first record equals the         S not run     S not run
                     model's with the old floor, and the second has rank 0, no
                     peaks and the low-rank flag

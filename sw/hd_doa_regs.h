@@ -55,8 +55,8 @@
 #define HD_CREDIT_VALUE(credit, delay) (((credit) & 0xFu) | (((delay) & 0xFFFFu) << 16))
 #define HD_CREDIT_RESET_LARGE 4u
 #define HD_CREDIT_RESET_SMALL 5u
-#define HD_RANK_FLOOR_MASK    0x00FFFFFFu
-#define HD_RANK_FLOOR_RESET   0x10u
+#define HD_RANK_FLOOR_MASK    0x07FFFFFFu
+#define HD_RANK_FLOOR_RESET   0x14u
 #define HD_CB_CMD_START       (1u << 31)
 #define HD_CB_CMD_BUSY        (1u << 30)
 

@@ -163,7 +163,7 @@ def main():
     parser.add_argument("--scenes", required=True, action="append",
                         help="scene file of an accuracy run, given more than once for --words")
     parser.add_argument("--floor", type=lambda v: int(v, 0), default=hd_model.RANK_FLOOR,
-                        help="RANK_FLOOR in the scale of a basis whose largest part is at bit 19")
+                        help="RANK_FLOOR in the scale of the basis as built")
     parser.add_argument("--sweep", action="store_true",
                         help="also sweep micro-rotations, fraction bits and the Q^H width")
     parser.add_argument("--words", type=lambda v: [int(w) for w in v.split(",")],
@@ -207,7 +207,9 @@ def main():
     table(f"Stages alone, {build} build, floor 0x{args.floor:x}, {qualifying} qualifying scenes",
           HEADER, run(stage_rows()))
     table(f"Whole datapath, {build} build",
-          HEADER, run([("as built", DESIGN), ("20-bit words, 20 steps (previous)", NARROW)]))
+          HEADER, run([("as built", DESIGN),
+                       ("24-bit words, 22 steps (previous)", word_design(24, 22, 6, 20)),
+                       ("20-bit words, 20 steps (first)", NARROW)]))
 
 
 if __name__ == "__main__":

@@ -13,8 +13,8 @@ import hd_model
 # datapath as built, a stage set to None runs in floating point
 DESIGN = {
     "cond": True,
-    "basis": {"msb": 19, "round": True},
-    "qr": {"iters": 22, "frac": 6, "guard": 2, "round_steps": False, "word": 24,
+    "basis": {"msb": hd_model.BASIS_MSB, "round": True},
+    "qr": {"iters": 24, "frac": 5, "guard": 2, "round_steps": False, "word": 27,
            "phase_frac": 4, "gain_frac": 24, "gain_slice": 8, "keep": 6},
     "qh": {"width": 20},
     "match": {"frac_bits": 2, "extra": 0},
@@ -82,7 +82,8 @@ def basis(cov, num_basis, fb_en, option):
     if option is None:
         return hd_model.basis(cov, num_basis, fb_en)
     if option["round"] is None:
-        return hd_model.basis(cov, num_basis, fb_en) * 2.0 ** (option["msb"] - 19)
+        scale = 2.0 ** (option["msb"] - hd_model.BASIS_MSB)
+        return hd_model.basis(cov, num_basis, fb_en) * scale
     mirror = np.conj(cov[::-1, ::-1]) if fb_en else cov
     total = cov[:, :num_basis] + mirror[:, :num_basis]
     top = max(np.abs(total.real).max(), np.abs(total.imag).max())
@@ -114,8 +115,7 @@ def _shift(value, amount, nearest):
 class Cordic:
     """One pipeline of hd_qr_cordic, applied to a batch of elements sharing one control.
 
-    Values go in and out in units of the 20-bit word's LSB, with in_frac and out_frac bits
-    below it.
+    Values go in and out in units of the word's LSB, with in_frac and out_frac bits below it.
     """
 
     def __init__(self, option, in_frac, out_frac):
@@ -373,9 +373,9 @@ def run(scenes, codebook, precision, rank_floor=hd_model.RANK_FLOOR, drop=False)
         qh, rdiag = qr_float(b)
     if precision.get("qh") is not None:
         qh = round_qh(qh, precision["qh"]["width"])
-    # the floor is set in the scale of a basis whose largest part lies at bit 19
+    # the floor is set in the scale of the basis as built
     if precision["basis"] is not None:
-        rank_floor = rank_floor * 2.0 ** (precision["basis"]["msb"] - 19)
+        rank_floor = rank_floor * 2.0 ** (precision["basis"]["msb"] - hd_model.BASIS_MSB)
     valid = (rdiag >= rank_floor) & (rdiag > 0)
     words = codebook[:job["cw_count"], :job["num_ch"]]
     width = precision["qh"]["width"] if precision.get("qh") is not None else 20

@@ -5,8 +5,11 @@ import scipy.linalg
 
 MARGIN = 10 ** (0.5 / 10)
 
+# the basis has its largest part at this bit, four below the top of the QR word
+BASIS_MSB = 22
+
 # reset value of RANK_FLOOR, in the scale of the basis
-RANK_FLOOR = 0x10
+RANK_FLOOR = 0x14
 
 
 def block_exponent(samples):
@@ -35,8 +38,8 @@ def basis(cov, num_basis, fb_en):
         out = cov[:, :num_basis].copy()
     top = max(np.abs(out.real).max(), np.abs(out.imag).max())
     if top > 0:
-        # scale the largest part into [2^19, 2^20) as the hardware does
-        out *= 2.0 ** (19 - np.floor(np.log2(top)))
+        # scale the largest part into [2^BASIS_MSB, 2^(BASIS_MSB + 1)) as the hardware does
+        out *= 2.0 ** (BASIS_MSB - np.floor(np.log2(top)))
     return out
 
 

@@ -1308,7 +1308,7 @@ task automatic test_meet_rank_copy();
   mem.latency_max = 2000;
   submit_scene(0);
   wait_admitted(0, desc_prod[0] - 16'd1);
-  reg_write(RegRankFloor, 32'hFF_FFFF);
+  reg_write(RegRankFloor, '1);
   index = desc_prod[1];
   submit_scene(1);
   model.rings[1].expected[int'(index)].scene = null;
@@ -1317,7 +1317,7 @@ task automatic test_meet_rank_copy();
     bytes_t data = model.rings[1].accepted[int'(index)];
     if (data[24] != 8'd0 || data[25] != 8'd0 || data[23] != 8'h01) begin
       fail($sformatf(
-           "job admitted after a RANK_FLOOR of FFFFFF: rank %0d, %0d peaks, status %02x",
+           "job admitted after a RANK_FLOOR of all ones: rank %0d, %0d peaks, status %02x",
            data[24],
            data[25],
            data[23]

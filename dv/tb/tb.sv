@@ -24,7 +24,7 @@ module tb;
   localparam string BuildName = "large";
   localparam logic [31:0] ResetCredit = 32'h4;
 `endif
-  localparam logic [31:0] ResetRankFloor = 32'h10;
+  localparam logic [31:0] ResetRankFloor = 32'h14;
 
   localparam int unsigned BusBytes = Cfg.AxiDataW / 8;
   localparam int unsigned CodebookBytes = Cfg.BankCodewords * Cfg.NumCh * 4;

@@ -3,9 +3,9 @@ package hd_qr_pkg;
   import hd_pkg::*;
 
   // cordic word
-  localparam int unsigned CordicIters = 22;
+  localparam int unsigned CordicIters = 24;
   localparam int unsigned CordicGuard = 2;
-  localparam int unsigned CordicFrac = 6;
+  localparam int unsigned CordicFrac = 5;
   localparam int unsigned CordicW = QrW + CordicGuard + CordicFrac;
 
   // The Givens pipelines drop the half-turn stage, because their vectoring input x is a stored

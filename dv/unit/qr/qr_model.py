@@ -11,11 +11,11 @@ BUILDS = {
 }
 
 # array words
-QR_W = 24
+QR_W = 27
 QH_W = 20
-ITERS = 22
+ITERS = 24
 GUARD = 2
-FRAC = 6
+FRAC = 5
 CORDIC_W = QR_W + GUARD + FRAC
 PHASE_FRAC = 4
 GAIN_FRAC = 24
@@ -25,9 +25,12 @@ GAIN_KEEP = 6
 IDENTITY = 1 << (QR_W - 3)
 QH_SCALE = IDENTITY >> (QR_W - QH_W)
 
-# the basis has its largest part at bit 19
-FULL_SCALE = 2**20 - 1
-RANK_FLOOR = 0x10
+# the basis has its largest part four bits below the top of the word
+FULL_SCALE = 2 ** (QR_W - 4) - 1
+RANK_FLOOR = 0x14
+
+# rows whose r_kk lies at least this far up are held to the Q^H error bound
+STRONG = 2 ** (QR_W - 8)
 RANK_FRAC = 100
 FAULT_SNAP_CRC = 0x21
 
@@ -179,14 +182,14 @@ class ErrorFigures:
             if expected < 4 * floor:
                 continue
             diff = qh[k] - ref_qh[k]
-            self.parts[expected >= 2**16].extend(np.concatenate([diff.real, diff.imag]))
+            self.parts[expected >= STRONG].extend(np.concatenate([diff.real, diff.imag]))
 
     def report(self, label):
         for strong in (True, False):
             parts = np.asarray(self.parts[strong])
             if parts.size:
                 print(f"qr_model: {label}, rows with r_kk {'at least' if strong else 'below'} "
-                      f"2^16: Q^H error rms {np.sqrt(np.mean(parts**2)):.2f}, "
+                      f"2^{QR_W - 8}: Q^H error rms {np.sqrt(np.mean(parts**2)):.2f}, "
                       f"max {np.abs(parts).max():.1f} LSB over {parts.size} parts")
         rdiag = np.asarray(self.rdiag)
         if rdiag.size:
@@ -199,7 +202,7 @@ class ErrorFigures:
 
 
 def quantize(basis, rng):
-    """Scale so that the largest real or imaginary part lies at bit 19."""
+    """Scale so that the largest real or imaginary part lies four bits below the top."""
     peak = max(np.abs(basis.real).max(), np.abs(basis.imag).max())
     if peak == 0:
         return np.zeros(basis.shape, dtype=complex)
@@ -309,7 +312,7 @@ def make_cases(cfg, rng):
     # a column above the floor but below the rank fraction
     basis = random_basis(num_ch, num_basis, rng)
     basis[:, num_basis - 1] = basis[:, 0]
-    basis[num_ch - 1, num_basis - 1] += 1920
+    basis[num_ch - 1, num_basis - 1] += 15 * (FULL_SCALE + 1) // 8192
     cases.append(Case("weak_column", basis))
 
     # a column whose every entry lies below the floor while its norm stays above it
