@@ -15,10 +15,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``accuracy-small``
-     - Misses the accuracy target (below). The test stays in and fails.
-   * - ``accuracy-large``
-     - Misses the accuracy target (below). The test stays in and fails.
    * - ``meet_ringsize-small``
      - A descriptor read that a DESC_CONS write drops while it is still
        outstanding goes through the stream checks when it lands and sets the
@@ -39,18 +35,6 @@ Missed targets
 
    * - Target
      - Best figure and reason
-   * - Accuracy, offsets within 0.05 grid step
-     - 3,069 of 3,070 matched peaks in the small build and 2,789 of 2,791 in
-       the large build at seed 1 (``make test``, tests ``accuracy-small`` and
-       ``accuracy-large``), and 3,097 of 3,100 and 2,728 of 2,729 at seed 2
-       (``make -k accuracy SEED=2``). The peak-index target is met in all four
-       runs. The widening of the basis and QR words to 24 bits was the attempt
-       made for this target, and it took the offset misses from about 200 per
-       run to one to three. The emulation of ``dv/scripts/hd_fixed.py``
-       reproduces each remaining miss, and every one is an interpolated
-       offset past 0.05 step at a matching peak index (class (d) of the
-       numeric precision section of the microarchitecture). No second attempt
-       was made in this release.
    * - Layout sign-off (``make pnr``), small build
      - The small build whole has no layout sign-off. Its third layout, from
        ad62098 with the score RAMs' pin edges aligned to the M5 tracks and
@@ -115,13 +99,22 @@ Weaknesses
    * - Timing
      - Synthesis figures are estimates before layout. With 150 ps held back
        for wires, the whole builds meet 450 MHz by 31 ps (small) and 3 ps
-       (large), hd_qr alone by 5 ps and hd_cov by 2 ps (``make synth``,
-       ``make synth-unit``). Synthesis trades spare time for area, so these
+       (large) on the RTL before the 27-bit QR word, and hd_qr alone by
+       47 ps and hd_cov by 1 ps with it (``make synth``, ``make
+       synth-unit``). Synthesis trades spare time for area, so these
        say that the clock is met and little about margin, and its estimate
        moves by tens of picoseconds with changes elsewhere in the design.
        The adders on the latest paths (micro-rotations, the complex sums,
        lane tree and accumulators of hd_match) are built from a split adder
        cell because a plain sum of that width became one ripple chain.
+   * - 27-bit QR word
+     - The top-level tests of the RTL with the 27-bit QR word ran in the
+       team simulator only, from a random start state, so their line and
+       branch coverage was not measured. The layouts of hd_qr and hd_cov are
+       of the 24-bit RTL, and hd_cov meets 450 MHz in synthesis by 1 ps. In
+       the emulation the worst offset error of one word varies by up to a
+       factor of two between neighbouring micro-rotation counts, so the
+       margin to 0.05 step rests on six tuning runs and four held-out runs.
    * - hd_e2e verdict
      - The verdict comes 7 cycles after an object's last beat, against 5 in the
        planned cycle budget, because it waits for the object's landing

@@ -263,12 +263,13 @@ rounding to nearest takes a half upward throughout.
 run in floating point instead. ``dv/run.sh`` computes the self-test signature
 with it for the tests ``selftest`` and ``throughput_st`` of ``make test``, from
 the scene placed as the self-test object, and the testbench requires
-ST_LAST_SIG to equal it before it programs ST_EXP_SIG. Its QR gives the same
-r_kk and Q^H as the model of the QR unit test on the 298 fault-free bases of
-that test's seed-1 cases of both builds, and at seeds 1 and 2 it reproduces
-every index and offset miss of the accuracy runs of both builds. No make
-target repeats these two comparisons. They were run by hand, the second with
-the classifier below.
+ST_LAST_SIG to equal it before it programs ST_EXP_SIG, so a passing
+``selftest`` shows that the emulation and the RTL agree bit for bit on that
+scene. The emulation also reproduces every index miss of the accuracy runs at
+seeds 1 and 5 of the small build (the classifier below), and it predicts no
+miss at seed 1 of the large build, where the RTL has none. A comparison of its
+QR with the model of the QR unit test over that test's cases was made on the
+24-bit word only. No make target repeats these comparisons.
 
 Word length
 ~~~~~~~~~~~
@@ -402,86 +403,73 @@ The score error is the error of the rise and fall of each model peak (its
 score minus that of a neighbour) in parts per million of the peak score. A
 scale common to all scores moves no peak, so it is not counted. Misses are
 counted against the model peaks of the scene file, as the accuracy test
-counts them, at RANK_FLOOR 0x10. No make target produces the figures of this
-and the previous subsection. They come from these commands, run by hand::
+counts them, at RANK_FLOOR 0x14. No make target produces these figures. They
+come from these commands, run by hand::
 
    python3 dv/scripts/hd_scene.py --build small --jobs 2000 --seed 1 \
        --out build/num/scenes_small_1.txt
-   python3 dv/scripts/hd_errbudget.py --sweep \
-       --scenes build/num/scenes_small_1.txt
+   python3 dv/scripts/hd_errbudget.py --scenes build/num/scenes_small_1.txt
 
 and likewise for the large build. These are the scenes of the accuracy runs at
 seed 1. There are 1,025 qualifying scenes in the small build and 698 in the
-large build, with about 3,070 and 2,790 matched peaks. The budget figures
-are from seed 1 only.
+large build, with about 3,070 and 2,790 matched peaks.
 
 ==============================  ============  ============  =======  =========
 Stage quantized alone           Error         Error         Index    Offset
                                 median        p95           misses   misses
 ==============================  ============  ============  =======  =========
 hd_cond normalization           0 / 0         0 / 0         0 / 0    0 / 0
-Basis, 24-bit word (as built)   0.84 / 1.39   46.8 / 24.4   1 / 0    0 / 1
+Basis, 27-bit word (as built)   0.11 / 0.18   6.60 / 3.85   0 / 0    0 / 0
 Basis, 20-bit word              13.5 / 21.6   892 / 465     36 / 19  153 / 95
-QR as built                     1.64 / 3.54   69.1 / 48.4   4 / 3    2 / 2
+QR as built                     0.23 / 0.49   10.5 / 7.28   1 / 1    0 / 0
 QR, 20-bit words, 20 steps      24.1 / 57.0   919 / 885     30 / 33  161 / 110
 Q^H to hd_match, 20 bits        0.34 / 0.35   1.00 / 1.02   0 / 0    0 / 0
 Score                           2e-4 / 1e-4   6e-4 / 3e-4   0 / 0    0 / 0
 Quotient                        0 / 0         0 / 0         0 / 0    0 / 0
-Whole datapath as built         1.91 / 3.76   85.4 / 58.6   5 / 1    1 / 2
+Whole datapath as built         0.53 / 0.74   13.6 / 7.47   1 / 0    0 / 0
+Whole datapath, 24-bit words    1.91 / 3.76   85.4 / 58.6   5 / 1    1 / 2
 Whole datapath, 20-bit words    27.9 / 60.1   1350 / 991    55 / 40  208 / 113
 ==============================  ============  ============  =======  =========
 
-The QR rows take the basis unrounded. The 20-bit rows are the datapath before
-the word was widened (basis at bit 15, 20 micro-rotations, ten fraction bits,
-Q^H at 20 bits). hd_cond, hd_match and hd_peak cost no miss. The misses that
-remain come from the basis rounding and the array, each of which misses a few
-scenes on its own.
+The QR rows take the basis unrounded. The 20-bit rows are the first datapath
+(basis at bit 15, 20 micro-rotations, ten fraction bits), and the 24-bit row
+is the previous one (basis at bit 19, 22 micro-rotations, six fraction bits),
+both with Q^H at 20 bits. hd_cond, hd_match and hd_peak cost no miss. The
+array alone moves one peak index in each build, and no stage misses an
+offset.
 
 Accuracy runs
 ~~~~~~~~~~~~~
 
-The accuracy runs (``make accuracy-small`` and ``make accuracy-large`` at
-``SEED=1`` and ``SEED=2``, the tests ``accuracy-small`` and
-``accuracy-large`` of ``make test`` at seed 1) give the figures below at
-RANK_FLOOR 0x10. The index target (99%) is met in every run. The offset
-target, every matched peak within 0.05 grid step, is missed by one to three
-peaks per run, so the test fails.
+The accuracy runs give the figures below at RANK_FLOOR 0x14. Seed 1 is a
+tuning seed of the word sweep. Seeds 4 and 5 were held out and run once,
+after the widths were fixed. Every run meets both the index target (99%) and
+the offset target (every matched peak within 0.05 grid step). These runs were
+made in the team simulator through ``dv/run.sh`` (the command is in
+``tools/README.rst``), each with the scene file that ``dv/run.sh`` writes for
+its seed.
 
 =====  ====  ============================  ============================
 Build  Seed  Peak indices match            Offsets within 0.05 step
 =====  ====  ============================  ============================
-Small  1     1,020 of 1,025 (99.5%)        3,069 of 3,070 (99.97%)
-Small  2     1,032 of 1,034 (99.8%)        3,097 of 3,100 (99.90%)
-Large  1     697 of 698 (99.9%)            2,789 of 2,791 (99.93%)
-Large  2     680 of 683 (99.6%)            2,728 of 2,729 (99.96%)
+Small  1     1,024 of 1,025 (99.9%)        3,074 of 3,074
+Small  4     1,015 of 1,015 (100%)         3,045 of 3,045
+Small  5     1,002 of 1,003 (99.9%)        3,008 of 3,008
+Large  1     698 of 698 (100%)             2,792 of 2,792
+Large  4     697 of 697 (100%)             2,788 of 2,788
+Large  5     690 of 690 (100%)             2,760 of 2,760
 =====  ====  ============================  ============================
 
-Every miss of these runs is assigned to one class by this command, run by
-hand and not by a make target::
+The two index misses were classified by this command, run by hand and not by
+a make target::
 
-   python3 dv/scripts/hd_classify.py \
-       --log build/verif/small/accuracy_verilator_1.log \
+   python3 dv/scripts/hd_classify.py --log LOG \
        --scenes build/verif/small/scenes_accuracy_2000_1.txt
 
-and likewise for the other runs. The scene file is that of the run, which
-``dv/run.sh`` rewrites at every seed. The classifier first requires the
-emulation to reproduce every miss of the run, and it did so in all four runs.
-An index miss takes the first class that applies, in the order of the table.
-The last two columns count the misses that recur with only the basis or only
-the QR quantized, summed over the four runs.
-
-==========================================================  =========  =========  ======  ======
-Class                                                       Small      Large      Basis   QR
-                                                            seed 1, 2  seed 1, 2  alone   alone
-==========================================================  =========  =========  ======  ======
-(a) Column kept on one side and dropped on the other        0, 0       0, 0
-(f) Same columns kept, a dropped one ahead of a kept one    0, 0       0, 0
-(c) Top-K or threshold decision flips                       0, 0       0, 0
-(b) Peak moves by up to two codewords                       5, 2       1, 3       3       5
-(e) Other                                                   0, 0       0, 0
-(d) Offset beyond 0.05 step at a matching index             1, 3       2, 1       4       2
-==========================================================  =========  =========  ======  ======
-
-No miss involves the rank floor, and no kept column has r_kk below four times
-the floor. The misses that neither the basis nor the array causes alone need
-both.
+where LOG is the run's log in ``build/verif/small``, and likewise for seed 5. The classifier first requires the emulation to
+reproduce every miss of the run, and it did so in both. Both are class (b), a
+peak that moves by up to two codewords where the model's gap to the
+neighbour lies below the score error. The one of seed 1 recurs with only the
+QR quantized, and the one of seed 5 needs both the basis rounding and the
+array. No miss involves the rank floor, and no kept column has r_kk below four
+times the floor.

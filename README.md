@@ -106,9 +106,9 @@ layout sign-off unit by unit. The small build's third layout routes every net
 with no DRC violation and no negative slack at either corner, but no layout of
 the small build has a finished equivalence proof, and that layout is of the
 RTL before the last fixes below (`doc/known_issues.rst`). The QR array works on
-24-bit words where the requirements name 20-bit CORDIC cells, because 20-bit
-words cannot reach the accuracy target (numeric precision section of
-`doc/microarchitecture.rst`).
+27-bit words with 24 micro-rotations where the requirements name 20-bit CORDIC
+cells, because neither 20-bit nor 24-bit words reach the accuracy target
+(numeric precision section of `doc/microarchitecture.rst`).
 
 The changes since the previous state of the repository:
 
@@ -141,19 +141,19 @@ targets are those of the requirements.
 
 | Figure | Target | Small build | Large build | Make target |
 |---|---|---|---|---|
-| Cycles per record, 2,000 jobs, reads of 100 to 400 cycles, write back-pressure, seeds 1 / 2 / 3 | 256 small, 512 large | 256.000 / 256.000 / 256.000 | 512.000 / 512.000 / 512.000 | `make test` (`throughput`), `make throughput SEED=2` and `SEED=3` |
-| Worst latency, last snapshot beat to last record beat (cycles), seeds 1 / 2 / 3 | 3,000 (large) | 1,569 / 1,563 / 1,563 | 2,658 / 2,695 / 2,676 | same runs |
-| Cycles per record with the self-test every 1 ms (450,000 cycles) | within 1% of the above | 256.082 (+0.03%) | 512.544 (+0.11%) | `make test` (`throughput_st`) |
-| Qualifying scenes with the model's peak indices, 2,000 scenes, seed 1 | 99% | 99.5% (1,020 of 1,025) | 99.9% (697 of 698) | `make test` (`accuracy`) |
-| The same at seed 2 | 99% | 99.8% (1,032 of 1,034) | 99.6% (680 of 683) | `make -k accuracy SEED=2` |
-| Matched offsets within 0.05 grid step, seed 1 / seed 2 | all | 3,069 of 3,070 / 3,097 of 3,100 (missed) | 2,789 of 2,791 / 2,728 of 2,729 (missed) | `make test`, `make -k accuracy SEED=2` |
+| Cycles per record, 2,000 jobs, reads of 100 to 400 cycles, write back-pressure, seeds 1 / 2 / 3, team simulator | 256 small, 512 large | 256.0000 / 255.9999 / 255.9999 | 512.0001 / 511.9999 / 512.0001 | `make random-start/throughput-small` and `-large`, other seeds by `SEED=n dv/run.sh` |
+| Worst latency, last snapshot beat to last record beat (cycles), seeds 1 / 2 / 3, team simulator | 3,000 (large) | 1,573 / 1,554 / 1,566 | 2,696 / 2,792 / 2,694 | same runs |
+| Cycles per record with the self-test every 1 ms (450,000 cycles), team simulator | within 1% of the above | 256.0818 (+0.03%) | 512.5435 (+0.11%) | `make random-start/throughput_st-small` and `-large` |
+| Qualifying scenes with the model's peak indices, 2,000 scenes, seed 1, team simulator | 99% | 99.9% (1,024 of 1,025) | 100% (698 of 698) | `make random-start/accuracy-small` and `-large` |
+| The same at the held-out seeds 4 / 5, team simulator | 99% | 100% (1,015 of 1,015) / 99.9% (1,002 of 1,003) | 100% (697 of 697) / 100% (690 of 690) | `SEED=4` and `SEED=5` by `dv/run.sh` |
+| Matched offsets within 0.05 grid step, seeds 1 / 4 / 5, team simulator | all | 3,074 / 3,045 / 3,008, all of them | 2,792 / 2,788 / 2,760, all of them | same runs |
 | Cycles from the offending beat to the fault pair, worst of the measured faults | 32 | 11 | 10 | `make test` (`e2e`, `stray`) |
-| QR initiation interval (cycles per basis) | 256 small, 512 large | 200 | 400 | `make test` (`unit-qr`) |
+| QR initiation interval (cycles per basis) | 256 small, 512 large | 216 | 432 | `make test` (`unit-qr`) |
 | Line and branch coverage of the RTL, top-level tests | 90% each | 98.1% lines, 95.8% branches | 98.2% lines, 96.0% branches | `make coverage` |
 | Cover points of the test plan hit | all | 41 of 41 in each build | | `make coverage` |
 | Formal proofs (small build) | all pass | 22 of 22 proof tasks, the wrap witness failing as it must | | `make formal` |
 | Planted faults | all caught, at most 2 waived | 34 killed, 5 proved equivalent, 2 waived (41 rows) | | `make mutants` |
-| Setup slack at 450 MHz with 150 ps held back for wires, synthesis estimate (ps) | 0 or more | +31 | +3 (units alone: `hd_qr` +5, `hd_match` +19, `hd_cov` +2) | `make synth`, `make synth-unit` |
+| Setup slack at 450 MHz with 150 ps held back for wires, synthesis estimate (ps) | 0 or more | +31 | +3 (units alone: `hd_qr` +47, `hd_match` +19, `hd_cov` +1) | `make synth`, `make synth-unit` |
 | Top-level tests four-state from X in the team simulator, on the RTL before the `meet_*`, `review_*` and `random_full` tests and fixes | all pass | every test but `accuracy` (offset target) | every test but `accuracy` (offset target) | `make test-x` |
 | Top-level tests from a random start state in the team simulator | all pass | not run on this RTL | not run on this RTL | `make test-random-start` |
 | Gate-level tests (`frame`, `smoke`, `reset`, `e2e`, `alive`, `safe`, `ctrl_*`) on the synthesized small netlist of the same RTL, four-state from X, control outputs known after reset | pass | 17 of 17 pass | not run | `make gate` |
@@ -167,12 +167,16 @@ this version makes an expiry alone, and four coverage waivers named guard lines
 of hd_e2e_check that had moved by two lines. After the mends the safety unit
 test passed on both builds and the coverage step passed over the data of that
 run, with the figures above. Every other check passed, with 128 tests passing
-and the four listed failures. The width choice of the QR array looked at
-seed-2 scenes of the small build as well as seed 1, so the seed-2 figures are
-not independent of it. The offset target is missed by one to three peaks per
-run, so `accuracy` fails on both builds. The misses are classified in the
-numeric precision section of `doc/microarchitecture.rst`, and they and every
-other open point are listed in `doc/known_issues.rst`.
+and the four listed failures, two of which were the `accuracy` tests of the
+offset target. The QR array was then widened to 27-bit words with 24
+micro-rotations for that target. The width was chosen in the emulation on
+seeds 1 to 3 of both builds, and seeds 4 and 5 were held out and run once on
+the RTL. The throughput, latency, self-test cost and accuracy figures above,
+and those of the QR unit test and of the synthesis of `hd_qr` and `hd_cov`
+alone, are of the 27-bit RTL. The top-level runs of it were made in the team
+simulator from a random start state. The remaining index misses are
+classified in the numeric precision section of `doc/microarchitecture.rst`,
+and every open point is listed in `doc/known_issues.rst`.
 
 ## Not run
 
@@ -187,3 +191,8 @@ team simulator by hand only. `make synth` of the whole builds was not run
 again on this version, whose RTL changes were laid out unit by unit. The
 layout flow and its results, with the RTL commit of each layout, are described
 in `syn/README.rst`, and the commands of each tool are in `tools/`.
+
+On the 27-bit QR word, the Verilator runs of `make test`, and `make coverage`,
+`make formal`, `make mutants`, `make synth`, `make pnr` and `make gate` were not
+run. Its top-level tests ran in the team simulator only, and the layouts of
+`hd_qr` and `hd_cov` are of the 24-bit RTL.
