@@ -155,7 +155,7 @@ targets are those of the requirements.
 | Planted faults | all caught, at most 2 waived | 34 killed, 5 proved equivalent, 2 waived (41 rows) | | `make mutants` |
 | Setup slack at 450 MHz with 150 ps held back for wires, synthesis estimate (ps) | 0 or more | +31 | +3 (units alone: `hd_qr` +47, `hd_match` +19, `hd_cov` +1) | `make synth`, `make synth-unit` |
 | Top-level tests four-state from X in the team simulator, on the RTL before the `meet_*`, `review_*` and `random_full` tests and fixes | all pass | every test but `accuracy` (offset target) | every test but `accuracy` (offset target) | `make test-x` |
-| Top-level tests from a random start state in the team simulator | all pass | not run on this RTL | not run on this RTL | `make test-random-start` |
+| Top-level tests from a random start state in the team simulator, each run by the command of `make test-random-start` | all pass | 58 of 59 pass, `meet_ringsize` fails (listed) | 58 of 59 pass, `meet_ringsize` fails (listed) | `make test-random-start` |
 | Gate-level tests (`frame`, `smoke`, `reset`, `e2e`, `alive`, `safe`, `ctrl_*`) on the synthesized small netlist of the same RTL, four-state from X, control outputs known after reset | pass | 17 of 17 pass | not run | `make gate` |
 | Layout at the WC and BC corners: routed, no DRC, no negative setup or hold slack, routed netlist equal to the RTL | all tops | whole, third layout (RTL before the last fixes): routed with 0 DRC, setup +287 / +1,089 ps and hold +50 / +19 ps at WC / BC, proof without a verdict (missed) | unit by unit: 11 of 11 units pass and are proved equal; worst setup +182 / +1,001 ps and worst hold +28 / +17 ps at WC / BC | `make pnr` |
 
@@ -183,8 +183,7 @@ and every open point is listed in `doc/known_issues.rst`.
 `make pnr`, `make gate`, `make test-x`, `make test-random-start`, `make synth`
 and `make model` run outside CI, and the figures above are from their last
 runs. `make test-x` and `make gate` ran on the RTL of ad62098, before the
-fixes of the `meet_*` and `review_*` tests, and `make test-random-start` was
-not run on this version. The new `meet_*`, `review_*` and `random_full` tests
+fixes of the `meet_*` and `review_*` tests. The new `meet_*`, `review_*` and `random_full` tests
 ran in Verilator on this version (in CI) and partly in the team simulator. The
 large build's netlist is not simulated, and the unit testbenches run in the
 team simulator by hand only. `make synth` of the whole builds was not run
