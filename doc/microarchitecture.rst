@@ -267,9 +267,10 @@ ST_LAST_SIG to equal it before it programs ST_EXP_SIG, so a passing
 ``selftest`` shows that the emulation and the RTL agree bit for bit on that
 scene. The emulation also reproduces every index miss of the accuracy runs at
 seeds 1 and 5 of the small build (the classifier below), and it predicts no
-miss at seed 1 of the large build, where the RTL has none. A comparison of its
-QR with the model of the QR unit test over that test's cases was made on the
-24-bit word only. No make target repeats these comparisons.
+miss at seed 1 of the large build, where the RTL has none. Its QR gives the
+same r_kk and kept rows of Q^H as the model of the QR unit test on the 298
+fault-free bases of that test's seed-1 cases of both builds. No make target
+repeats these comparisons. They were run by hand.
 
 Word length
 ~~~~~~~~~~~
