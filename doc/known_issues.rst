@@ -109,9 +109,10 @@ Weaknesses
        cell because a plain sum of that width became one ripple chain.
    * - 27-bit QR word
      - The top-level tests of the RTL with the 27-bit QR word ran in the
-       team simulator only, from a random start state, and all passed but
-       the listed ``meet_ringsize``. Their line and branch coverage was not
-       measured, and they were not run four-state from X. The layouts of hd_qr and hd_cov are
+       team simulator, from a random start state, and all passed but
+       the listed ``meet_ringsize``. Only a few small-build tests were
+       repeated in Verilator, so line and branch coverage was not measured,
+       and the tests were not run four-state from X. The layouts of hd_qr and hd_cov are
        of the 24-bit RTL, and hd_cov meets 450 MHz in synthesis by 1 ps. In
        the emulation the worst offset error of one word varies by up to a
        factor of two between neighbouring micro-rotation counts, so the

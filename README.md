@@ -191,7 +191,13 @@ again on this version, whose RTL changes were laid out unit by unit. The
 layout flow and its results, with the RTL commit of each layout, are described
 in `syn/README.rst`, and the commands of each tool are in `tools/`.
 
-On the 27-bit QR word, the Verilator runs of `make test`, and `make coverage`,
-`make formal`, `make mutants`, `make synth`, `make pnr` and `make gate` were not
-run. Its top-level tests ran in the team simulator only, and the layouts of
-`hd_qr` and `hd_cov` are of the 24-bit RTL.
+On the 27-bit QR word, `make coverage`, `make formal`, `make mutants`, `make
+synth`, `make pnr` and `make gate` were not run, and the layouts of `hd_qr` and
+`hd_cov` are of the 24-bit RTL. Its top-level tests ran in the team simulator.
+In Verilator (plain build, without coverage) only these small-build runs were
+repeated, and all passed: `accuracy` at seeds 1, 4 and 5 with the figures
+above, `throughput` at seeds 1, 2 and 3 (256.0001, 256.0001 and 255.9999
+cycles per record, worst latency 1,570, 1,577 and 1,558 cycles),
+`throughput_st` (256.0818), `rank`, `meet_rank_copy`, `selftest`, `fullscale`
+and `smoke`. The unit tests `unit-qr` of both builds and the covariance
+testbench of `unit-front` (alone, at seeds 1 and 2) ran in Verilator.
