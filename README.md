@@ -194,10 +194,11 @@ in `syn/README.rst`, and the commands of each tool are in `tools/`.
 On the 27-bit QR word, `make coverage`, `make formal`, `make mutants`, `make
 synth`, `make pnr` and `make gate` were not run, and the layouts of `hd_qr` and
 `hd_cov` are of the 24-bit RTL. Its top-level tests ran in the team simulator.
-In Verilator (plain build, without coverage) only these small-build runs were
-repeated, and all passed: `accuracy` at seeds 1, 4 and 5 with the figures
-above, `throughput` at seeds 1, 2 and 3 (256.0001, 256.0001 and 255.9999
-cycles per record, worst latency 1,570, 1,577 and 1,558 cycles),
-`throughput_st` (256.0818), `rank`, `meet_rank_copy`, `selftest`, `fullscale`
-and `smoke`. The unit tests `unit-qr` of both builds and the covariance
+In Verilator (plain build, without coverage) only these runs were repeated,
+and all passed: `accuracy` at seeds 1, 4 and 5 of both builds with the figures
+above, `throughput` at seeds 1, 2 and 3 of the small build (256.0001, 256.0001
+and 255.9999 cycles per record, worst latency 1,570, 1,577 and 1,558 cycles)
+and seed 1 of the large build (512.0000, worst latency 2,663), `throughput_st`
+(256.0818 and 512.5435), and `rank`, `meet_rank_copy`, `selftest` and `smoke`
+of both builds and `fullscale` of the small build. The unit tests `unit-qr` of both builds and the covariance
 testbench of `unit-front` (alone, at seeds 1 and 2) ran in Verilator.
