@@ -183,12 +183,12 @@ hd_cond emits, for every snapshot l and every subarray s in order, the vector
 
 hd_cov emits the N rows of the basis B (N by Kb) in ``QrW``-bit words, entries
 past Kb zero. B is scaled so that its largest real or imaginary part lies at
-bit 19, four bits below the top of the 24-bit word.
+bit 22, four bits below the top of the 27-bit word.
 
 hd_qr emits the Kb rows of Q^H, each of N entries (zero past N), with r_kk in
 ``qh_rdiag_o`` and ``qh_row_valid_o`` set when r_kk is at least the absolute
 floor. Rows below the floor are zero. Q^H entries are 20-bit words (``QhW``),
-and a row of unit norm has norm 2^17. r_kk is a 24-bit word (``QrW``) in the
+and a row of unit norm has norm 2^17. r_kk is a 27-bit word (``QrW``) in the
 scale of B. Rank and ``low_rank`` are valid on the last beat of a job.
 
 Each row processor of hd_qr holds three CORDIC pipelines (phase, real Givens
@@ -206,8 +206,8 @@ and at least the rank fraction of the largest r_jj) and ``low_rank`` (rank
 below Kb).
 
 The basis rows, the residuals passed between processors, the stored rows and
-the CORDIC data path of hd_qr are 24-bit words, and identity columns enter at
-a quarter of full scale (2^21). A pipeline runs 22 micro-rotations
+the CORDIC data path of hd_qr are 27-bit words, and identity columns enter at
+a quarter of full scale (2^24). A pipeline runs 24 micro-rotations
 (``CordicIters``), one per cycle, and two cycles of gain correction. Its
 outputs saturate after the last register, and every reader registers them. A
 micro-rotation forms both the sum and the difference of each pair and selects
@@ -216,7 +216,7 @@ Each adder also forms its upper quarter for both carries. Every entry of Q^H
 is rounded to nearest and saturated to 20 bits as it enters its shadow row.
 
 The written-back entry is forwarded to the next row, so each input row
-occupies ``max(Kb + N, 25)`` cycles (``CordicIters`` + 3). The results below
+occupies ``max(Kb + N, 27)`` cycles (``CordicIters`` + 3). The results below
 come from ``make test`` (tests ``unit-qr-large`` and ``unit-qr-small``), with
 bases back to back at the largest size and hd_match always ready. The latency
 runs from the first basis row taken to the last row of Q^H taken.
@@ -224,8 +224,8 @@ runs from the first basis row taken to the last row of Q^H taken.
 =====  ===================  =============
 Build  Initiation interval  Array latency
 =====  ===================  =============
-Large  400 cycles           812 cycles
-Small  200 cycles           396 cycles
+Large  432 cycles           874 cycles
+Small  216 cycles           426 cycles
 =====  ===================  =============
 
 hd_match takes the rows of Q^H in ``QhW``-bit parts, in which a unit row has
@@ -323,17 +323,17 @@ rounding to nearest takes a half upward throughout.
        whose exponent is never positive.
    * - hd_cov
      - The 40-bit covariance is exact. The basis is shifted so that its
-       largest part lies at bit 19 of the 24-bit word, and a right shift
+       largest part lies at bit 22 of the 27-bit word, and a right shift
        rounds to nearest.
    * - hd_qr
-     - Each CORDIC pipeline carries 32 bits (24, 2 guard and 6 fraction bits)
-       through 22 micro-rotations whose shifts truncate. The gain correction
+     - Each CORDIC pipeline carries 34 bits (27, 2 guard and 5 fraction bits)
+       through 24 micro-rotations whose shifts truncate. The gain correction
        multiplies by 10188014 x 2^-24 in three 8-bit slices, each product
        truncated 6 bits below the output LSB, then rounds to nearest and
        saturates. The phase rotation hands its result to the Givens rotations
-       with 4 more fraction bits, so an element is rounded to the 24-bit word
+       with 4 more fraction bits, so an element is rounded to the 27-bit word
        once per processor. The residuals passed between processors and the
-       stored rows are 24-bit words. A row of Q^H leaves rounded to nearest
+       stored rows are 27-bit words. A row of Q^H leaves rounded to nearest
        at ``QhW`` = 20 bits and saturated to plus or minus 2^19 - 1, so a
        unit row has norm 2^17.
    * - hd_match
@@ -351,76 +351,138 @@ rounding to nearest takes a half upward throughout.
 run in floating point instead. ``dv/run.sh`` computes the self-test signature
 with it for the tests ``selftest`` and ``throughput_st`` of ``make test``, from
 the scene placed as the self-test object, and the testbench requires
-ST_LAST_SIG to equal it before it programs ST_EXP_SIG. Its QR gives the same
-r_kk and Q^H as the model of the QR unit test on the 298 fault-free bases of
-that test's seed-1 cases of both builds, and at seeds 1 and 2 it reproduces
-every index and offset miss of the accuracy runs of both builds. No make
-target repeats these two comparisons. They were run by hand, the second with
-the classifier below.
+ST_LAST_SIG to equal it before it programs ST_EXP_SIG, so a passing
+``selftest`` shows that the emulation and the RTL agree bit for bit on that
+scene. The emulation also reproduces every index miss of the accuracy runs at
+seeds 1 and 5 of the small build (the classifier below), and it predicts no
+miss at seed 1 of the large build, where the RTL has none. Its QR gives the
+same r_kk and kept rows of Q^H as the model of the QR unit test on the 298
+fault-free bases of that test's seed-1 cases of both builds. No make target
+repeats these comparisons. They were run by hand.
 
 Word length
 ~~~~~~~~~~~
 
-The 20-bit CORDIC word of the requirements was widened to 24 bits because it
-cannot reach the accuracy target, since with 20-bit basis and QR words the
-emulation misses the peak indices of 55 of 1,025 qualifying scenes (5.4%) in
-the small build and 40 of 698 (5.7%) in the large build at seed 1, against 5
-(0.5%) and 1 (0.1%) at 24 bits. The basis word, the residuals, the stored
-rows and the CORDIC data path all grew by four bits, and the basis keeps its
-largest part four bits below the top of the word.
+The 20-bit CORDIC word of the requirements cannot reach the accuracy target.
+With 20-bit basis and QR words the emulation misses the peak indices of 55 of
+1,025 qualifying scenes (5.4%) in the small build and 40 of 698 (5.7%) in the
+large build at seed 1. A 24-bit word meets the index target, but one to three
+matched peaks per accuracy run still land past 0.05 grid step, and each of
+them needs both the basis rounding and the array. The quadratic interpolation
+is poorly conditioned on a dense codebook, because the curvature between
+neighbouring codewords is about a thousandth of the peak score, so the offset
+target needs score errors about ten times smaller than the index target does.
 
-The micro-rotation count, the CORDIC fraction bits and the width of the Q^H
-rows handed to hd_match were then chosen from the stage error budget below.
-Once the words are 24 bits wide, the count has no visible effect from 22 to
-28 micro-rotations, and six fraction bits keep the micro-rotation adder at 32
-bits. Four fraction bits raise the score error. Rounding Q^H to 20 bits moves
-the median score error by at most 6% and keeps the multipliers and the score
-scale of hd_match. At 18 bits the error grows by an eighth (large) to a half
-(small), and at 16 bits it doubles or more. The figures below quantize every
-stage as built except for the steps and fraction bits given, with Q^H at 24
-bits, and give the median score error, index misses and offset misses as
-small / large.
+The basis word, the residuals passed between processors, the stored rows and
+the CORDIC data path are therefore widened together, and the basis keeps its
+largest part four bits below the top of the word. The micro-rotation count
+grows with them, because the angle left after the last micro-rotation is
+multiplied by r_00, and each added word bit pays only with about one more
+micro-rotation. The chosen width and count are the smallest whose worst offset
+error over six tuning runs stays under 0.025 grid step, half the target, with
+at least 99% of the qualifying scenes matching the model's peak indices in
+every run. A margin is required rather than zero misses, because a width that
+misses now and then passes three seeds by chance too often. The tuning runs
+are seeds 1, 2 and 3 of both builds, with 2,000 scenes each as ``dv/run.sh``
+generates them for the accuracy test (1,025, 1,034 and 976 qualifying scenes
+in the small build, 698, 683 and 693 in the large build). Seeds 4 and 5 are
+held out and run once on the RTL.
 
-=====  =========  =============  ==============  ==============
-Steps  Fraction   Error median   Index misses    Offset misses
-       bits       (ppm)
-=====  =========  =============  ==============  ==============
-22     4          1.97 / 4.45    1 / 0           1 / 1
-22     5          1.74 / 3.82    7 / 0           3 / 4
-22     6          1.81 / 3.79    5 / 1           1 / 2
-22     7          1.76 / 3.74    6 / 1           0 / 2
-22     8          1.79 / 3.78    6 / 2           1 / 3
-24     4          1.95 / 4.57    4 / 2           5 / 5
-24     5          1.64 / 4.02    2 / 1           2 / 7
-24     6          1.66 / 3.70    1 / 2           3 / 4
-24     7          1.62 / 3.58    3 / 2           3 / 5
-24     8          1.60 / 3.69    2 / 3           3 / 5
-26     4          2.04 / 5.15    3 / 2           3 / 8
-26     5          1.77 / 4.02    3 / 2           1 / 3
-26     6          1.65 / 3.78    5 / 2           2 / 4
-26     7          1.65 / 3.61    4 / 0           3 / 5
-26     8          1.60 / 3.64    4 / 1           2 / 3
-28     4          2.25 / 5.57    3 / 2           5 / 13
-28     5          1.79 / 4.16    2 / 3           1 / 4
-28     6          1.70 / 3.77    4 / 1           3 / 5
-28     7          1.63 / 3.62    4 / 2           3 / 6
-28     8          1.61 / 3.70    2 / 1           2 / 2
-=====  =========  =============  ==============  ==============
+The sweep covered words of 24 to 28 bits at 22, 24, 26 and 28
+micro-rotations, and 23, 25 and 27 micro-rotations at 26 and 27 bits, each
+with five and six CORDIC fraction bits. Every other stage is quantized as
+built, Q^H enters hd_match at 20 bits, and the rank floor is 0x10 at a basis
+scale of bit 19, scaled with the word. Each cell gives the figure at five /
+six fraction bits. Offset misses are summed over the six runs, and the index
+match is that of the worst run.
 
-At 22 micro-rotations and six fraction bits, the Q^H width gives:
+====  =====  ===================  =============  ======================
+Word  Steps  Worst offset (step)  Offset misses  Lowest index match (%)
+====  =====  ===================  =============  ======================
+24    22     0.1679 / 0.1053      24 / 15        99.32 / 99.51
+24    24     0.1659 / 0.1559      26 / 24        99.56 / 99.71
+24    26     0.1697 / 0.1965      22 / 25        99.56 / 99.51
+24    28     0.1392 / 0.1841      26 / 27        99.57 / 99.61
+25    22     0.1474 / 0.1566      6 / 4          99.57 / 99.71
+25    24     0.1269 / 0.1505      4 / 4          99.41 / 99.80
+25    26     0.1054 / 0.1065      3 / 5          99.56 / 99.41
+25    28     0.1106 / 0.1020      6 / 3          99.71 / 99.56
+26    22     0.0563 / 0.0522      2 / 1          99.80 / 99.69
+26    23     0.0828 / 0.0608      2 / 1          99.59 / 99.86
+26    24     0.0691 / 0.0818      2 / 1          99.69 / 99.69
+26    25     0.0383 / 0.0436      0 / 0          99.85 / 99.90
+26    26     0.0421 / 0.0627      0 / 1          99.80 / 99.69
+26    27     0.0371 / 0.0343      0 / 0          99.71 / 99.69
+26    28     0.0353 / 0.0361      0 / 0          99.86 / 99.69
+27    22     0.0481 / 0.0422      0 / 0          99.80 / 99.80
+27    23     0.0292 / 0.0285      0 / 0          99.90 / 99.80
+27    24     0.0190 / 0.0293      0 / 0          99.80 / 99.80
+27    25     0.0214 / 0.0222      0 / 0          99.90 / 99.80
+27    26     0.0367 / 0.0309      0 / 0          99.90 / 99.90
+27    28     0.0248 / 0.0333      0 / 0          99.90 / 99.90
+28    22     0.0443 / 0.0509      0 / 1          99.80 / 99.86
+28    24     0.0118 / 0.0138      0 / 0          99.86 / 99.90
+28    26     0.0130 / 0.0116      0 / 0          100.00 / 100.00
+28    28     0.0207 / 0.0119      0 / 0          100.00 / 100.00
+====  =====  ===================  =============  ======================
 
-=========  =============  ==============
-Q^H bits   Error median   Index misses
-           (ppm)
-=========  =============  ==============
-16         7.11 / 8.39    7 / 1
-18         2.72 / 4.30    5 / 1
-20         1.91 / 3.76    5 / 1
-22         1.83 / 3.83    5 / 1
-24         1.81 / 3.79    5 / 1
-=========  =============  ==============
+The choice is a 27-bit word with 24 micro-rotations and five fraction bits,
+which gives a worst offset error of 0.0190 grid step and no offset miss. Its
+micro-rotation adder is 34 bits wide (27, 2 guard and 5 fraction bits). Four
+fraction bits also pass at this width and count (0.0228 step, a 33-bit
+adder), with less margin. No 26-bit row passes. From 25 micro-rotations up
+the 26-bit word misses no offset at five fraction bits, but its worst error
+stays at 0.035 step or more. Note that the worst offset error of one word varies by up to
+a factor of two between neighbouring counts (0.019 to 0.037 at 27 bits),
+because it is set by the single most sensitive peak of the six runs. At 28
+bits it stays at or below 0.021 from 24 micro-rotations up.
 
-The offset misses do not change with the Q^H width (1 / 2).
+The width of the Q^H rows handed to hd_match does not matter at the chosen
+word. With 27 bits, 24 micro-rotations and five fraction bits, Q^H of 18, 20,
+22 and 24 bits gives a worst offset error of 0.0199, 0.0190, 0.0194 and 0.0194
+step, so Q^H stays at 20 bits and hd_match is unchanged.
+
+No make target produces these figures. They come from these commands, run by
+hand (and likewise seeds 2 and 3 and the large build)::
+
+   python3 dv/scripts/hd_scene.py --build small --jobs 2000 --seed 1 \
+       --out build/num/scenes_small_1.txt
+   python3 dv/scripts/hd_errbudget.py --words 24,25,26,27,28 \
+       --iters 22,24,26,28 --fracs 5,6 \
+       --scenes build/num/scenes_small_1.txt --scenes build/num/scenes_small_2.txt \
+       --scenes build/num/scenes_small_3.txt --scenes build/num/scenes_large_1.txt \
+       --scenes build/num/scenes_large_2.txt --scenes build/num/scenes_large_3.txt
+
+The refinements ran ``--words 26 --iters 23,25,27`` and ``--words 27 --iters
+23,25`` in the same way, and the chosen row with ``--fracs 4`` and with
+``--qh-widths 18,22,24``.
+
+The RTL takes the choice through ``QrW`` (27) in ``hd_pkg`` and
+``CordicIters`` (24) and ``CordicFrac`` (5) in ``hd_qr_pkg``. hd_cov, every
+processor, shadow row and CORDIC stage of hd_qr, and RANK_FLOOR follow these
+names. The split adder of a micro-rotation grows from 32 to 34 bits, a
+26-bit lower part and an 8-bit upper quarter formed for both carries. Each
+micro-rotation is still one adder between two registers, and the direction
+still selects after the adders, so the stored-entry loop is as long in cycles
+as before, three cycles more than the micro-rotation count. ``make synth-unit
+UNIT=hd_qr`` meets 450 MHz with 150 ps held back by +47 ps, and its latest
+path is the gain correction after the last micro-rotation. hd_cov meets it by +1 ps, with its latest path in the MAC
+accumulation. The synthesized area of hd_qr grows by about 15%.
+
+RANK_FLOOR keeps its own rule, twice the largest rounding residue that the
+array leaves in r_kk of an exactly dependent column. At 27 bits and 24
+micro-rotations the rank cases of the QR unit test leave at most 10 in the
+large build and 6 in the small build, so the reset value is 0x14 in the new
+scale of B. The residue was measured with the unit test's model, which matches
+the array bit for bit, and no accuracy result was used.
+
+Each added micro-rotation lengthens the array latency by about N + 2 Kb
+cycles. The QR unit test measures 874 cycles in the large build and 426 in the
+small build, 62 and 30 more than at 22 micro-rotations, and initiation
+intervals of 432 and 216 cycles against 512 and 256. The front end of the
+admission credit derivation becomes 1,753 cycles (large) and 943 (small), which
+leaves about 295 cycles of the 2,048-cycle window at C = 4 and about 340 of the
+1,280-cycle window at C = 5, so both credit reset values stand.
 
 Stage error budget
 ~~~~~~~~~~~~~~~~~~
@@ -430,86 +492,73 @@ The score error is the error of the rise and fall of each model peak (its
 score minus that of a neighbour) in parts per million of the peak score. A
 scale common to all scores moves no peak, so it is not counted. Misses are
 counted against the model peaks of the scene file, as the accuracy test
-counts them, at RANK_FLOOR 0x10. No make target produces the figures of this
-and the previous subsection. They come from these commands, run by hand::
+counts them, at RANK_FLOOR 0x14. No make target produces these figures. They
+come from these commands, run by hand::
 
    python3 dv/scripts/hd_scene.py --build small --jobs 2000 --seed 1 \
        --out build/num/scenes_small_1.txt
-   python3 dv/scripts/hd_errbudget.py --sweep \
-       --scenes build/num/scenes_small_1.txt
+   python3 dv/scripts/hd_errbudget.py --scenes build/num/scenes_small_1.txt
 
 and likewise for the large build. These are the scenes of the accuracy runs at
 seed 1. There are 1,025 qualifying scenes in the small build and 698 in the
-large build, with about 3,070 and 2,790 matched peaks. The budget figures
-are from seed 1 only.
+large build, with about 3,070 and 2,790 matched peaks.
 
 ==============================  ============  ============  =======  =========
 Stage quantized alone           Error         Error         Index    Offset
                                 median        p95           misses   misses
 ==============================  ============  ============  =======  =========
 hd_cond normalization           0 / 0         0 / 0         0 / 0    0 / 0
-Basis, 24-bit word (as built)   0.84 / 1.39   46.8 / 24.4   1 / 0    0 / 1
+Basis, 27-bit word (as built)   0.11 / 0.18   6.60 / 3.85   0 / 0    0 / 0
 Basis, 20-bit word              13.5 / 21.6   892 / 465     36 / 19  153 / 95
-QR as built                     1.64 / 3.54   69.1 / 48.4   4 / 3    2 / 2
+QR as built                     0.23 / 0.49   10.5 / 7.28   1 / 1    0 / 0
 QR, 20-bit words, 20 steps      24.1 / 57.0   919 / 885     30 / 33  161 / 110
 Q^H to hd_match, 20 bits        0.34 / 0.35   1.00 / 1.02   0 / 0    0 / 0
 Score                           2e-4 / 1e-4   6e-4 / 3e-4   0 / 0    0 / 0
 Quotient                        0 / 0         0 / 0         0 / 0    0 / 0
-Whole datapath as built         1.91 / 3.76   85.4 / 58.6   5 / 1    1 / 2
+Whole datapath as built         0.53 / 0.74   13.6 / 7.47   1 / 0    0 / 0
+Whole datapath, 24-bit words    1.91 / 3.76   85.4 / 58.6   5 / 1    1 / 2
 Whole datapath, 20-bit words    27.9 / 60.1   1350 / 991    55 / 40  208 / 113
 ==============================  ============  ============  =======  =========
 
-The QR rows take the basis unrounded. The 20-bit rows are the datapath before
-the word was widened (basis at bit 15, 20 micro-rotations, ten fraction bits,
-Q^H at 20 bits). hd_cond, hd_match and hd_peak cost no miss. The misses that
-remain come from the basis rounding and the array, each of which misses a few
-scenes on its own.
+The QR rows take the basis unrounded. The 20-bit rows are the first datapath
+(basis at bit 15, 20 micro-rotations, ten fraction bits), and the 24-bit row
+is the previous one (basis at bit 19, 22 micro-rotations, six fraction bits),
+both with Q^H at 20 bits. hd_cond, hd_match and hd_peak cost no miss. The
+array alone moves one peak index in each build, and no stage misses an
+offset.
 
 Accuracy runs
 ~~~~~~~~~~~~~
 
-The accuracy runs (``make accuracy-small`` and ``make accuracy-large`` at
-``SEED=1`` and ``SEED=2``, the tests ``accuracy-small`` and
-``accuracy-large`` of ``make test`` at seed 1) give the figures below at
-RANK_FLOOR 0x10. The index target (99%) is met in every run. The offset
-target, every matched peak within 0.05 grid step, is missed by one to three
-peaks per run, so the test fails.
+The accuracy runs give the figures below at RANK_FLOOR 0x14. Seed 1 is a
+tuning seed of the word sweep. Seeds 4 and 5 were held out and run once,
+after the widths were fixed. Every run meets both the index target (99%) and
+the offset target (every matched peak within 0.05 grid step). These runs were
+made in the team simulator through ``dv/run.sh`` (the command is in
+``tools/README.rst``), each with the scene file that ``dv/run.sh`` writes for
+its seed.
 
 =====  ====  ============================  ============================
 Build  Seed  Peak indices match            Offsets within 0.05 step
 =====  ====  ============================  ============================
-Small  1     1,020 of 1,025 (99.5%)        3,069 of 3,070 (99.97%)
-Small  2     1,032 of 1,034 (99.8%)        3,097 of 3,100 (99.90%)
-Large  1     697 of 698 (99.9%)            2,789 of 2,791 (99.93%)
-Large  2     680 of 683 (99.6%)            2,728 of 2,729 (99.96%)
+Small  1     1,024 of 1,025 (99.9%)        3,074 of 3,074
+Small  4     1,015 of 1,015 (100%)         3,045 of 3,045
+Small  5     1,002 of 1,003 (99.9%)        3,008 of 3,008
+Large  1     698 of 698 (100%)             2,792 of 2,792
+Large  4     697 of 697 (100%)             2,788 of 2,788
+Large  5     690 of 690 (100%)             2,760 of 2,760
 =====  ====  ============================  ============================
 
-Every miss of these runs is assigned to one class by this command, run by
-hand and not by a make target::
+The two index misses were classified by this command, run by hand and not by
+a make target::
 
-   python3 dv/scripts/hd_classify.py \
-       --log build/verif/small/accuracy_verilator_1.log \
+   python3 dv/scripts/hd_classify.py --log LOG \
        --scenes build/verif/small/scenes_accuracy_2000_1.txt
 
-and likewise for the other runs. The scene file is that of the run, which
-``dv/run.sh`` rewrites at every seed. The classifier first requires the
-emulation to reproduce every miss of the run, and it did so in all four runs.
-An index miss takes the first class that applies, in the order of the table.
-The last two columns count the misses that recur with only the basis or only
-the QR quantized, summed over the four runs.
-
-==========================================================  =========  =========  ======  ======
-Class                                                       Small      Large      Basis   QR
-                                                            seed 1, 2  seed 1, 2  alone   alone
-==========================================================  =========  =========  ======  ======
-(a) Column kept on one side and dropped on the other        0, 0       0, 0
-(f) Same columns kept, a dropped one ahead of a kept one    0, 0       0, 0
-(c) Top-K or threshold decision flips                       0, 0       0, 0
-(b) Peak moves by up to two codewords                       5, 2       1, 3       3       5
-(e) Other                                                   0, 0       0, 0
-(d) Offset beyond 0.05 step at a matching index             1, 3       2, 1       4       2
-==========================================================  =========  =========  ======  ======
-
-No miss involves the rank floor, and no kept column has r_kk below four times
-the floor. The misses that neither the basis nor the array causes alone need
-both.
+where LOG is the run's log in ``build/verif/small``, and likewise for seed 5. The classifier first requires the emulation to
+reproduce every miss of the run, and it did so in both. Both are class (b), a
+peak that moves by up to two codewords where the model's gap to the
+neighbour lies below the score error. The one of seed 1 recurs with only the
+QR quantized, and the one of seed 5 needs both the basis rounding and the
+array. No miss involves the rank floor, and no kept column has r_kk below four
+times the floor.
