@@ -226,6 +226,7 @@ Offset   Name             Access  Reset         Fields
 0x028    RETRY            RW      3             [3:0] record write retries
 0x02C    SKIP_LIMIT       RW      10            [7:0] skip count limit
 0x030    PROG_ERROR       RW1C    0             Refused writes, see register writes during operation
+0x034    ADMIT_WINDOW     RW      build         [15:0] admission window in cycles (reset 2,200 large, 65,535 small), [31:16] front-end fill in cycles (reset 1,760 large, 944 small)
 0x040    BANK_STATUS      RO      0             Bits [2b+1:2b] state of bank b: 0 INVALID, 1 LOADING, 2 VALID
 0x044    CB_ADDR_LO       RW      0             Codebook load object address, bits 31:0 (bits below the bus width read 0)
 0x048    CB_ADDR_HI       RW      0             [7:0] address bits 39:32
@@ -437,7 +438,7 @@ A ring is a candidate for admission when its next descriptor has been checked,
 the ring is enabled and not stopped, and its completion ring has room:
 ``(index - CPL_HOST_CONS) mod 2^16 < size``. Admission also needs
 CTRL.ENABLE, no safe state, no engine reset, a free admission credit, the
-fetch delay elapsed and, for a job that will run, a free staging slot. At
+fetch delay elapsed and, for a job that will run, a free staging slot and a predicted match start within the admission window. At
 most one job is admitted every two cycles. No record is started while an
 engine reset drains or in the safe state. The
 engine arbitrates only among candidates that meet all their conditions, so a
@@ -503,6 +504,33 @@ engine. The small build has no latency target, and C = 5 adds 256 cycles to
 its latency. The reset value of CREDIT is therefore 4 in the large build and
 5 in the small build. The fetch delay makes admission wait the given number of
 cycles after each credit returns.
+
+Admission window
+~~~~~~~~~~~~~~~~
+
+The credit bounds the latency only while fetches are spaced by the match
+engine. Two jobs admitted back to back from idle, the first with 400-cycle
+reads and the second with 100-cycle reads, put the second job behind two match
+passes after a short front end, which gave about 3,020 cycles of latency in
+the large build. The engine therefore keeps a predicted match backlog: the
+cycles until the match engine will have finished every admitted job, where
+each job that will run is taken to start its pass no earlier than the front-end
+fill after its admission. When such a job is admitted, the backlog becomes
+the larger of the backlog and the fill, plus the job's match pass (cw_count,
+doubled when N is above the match engine's elements per word), and it falls by
+one every cycle. A job that will run, or a self-test, is admitted only while
+the backlog is at most the window, that is, while its own match start is
+predicted within the window. Poisoned jobs are not held by it.
+
+The fill is the front end of the table above, 1,760 cycles in the large
+build. The latency of a job is at most its predicted match start, less its
+own shortest fetch (about 165 cycles at 100-cycle reads), plus 910 cycles of
+match, peak search and record. A window of 2,200 cycles therefore bounds it
+near 2,950 cycles and leaves 50 for write back-pressure. With the match
+engine saturated at C = 4, the backlog when a credit returns is four passes
+(2,048 cycles), so the window does not hold back the target rate. The small
+build has no latency target and takes a window of 65,535 cycles, which never
+holds a job. The window and the fill are set in ADMIT_WINDOW.
 
 Records and completion
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -626,7 +654,8 @@ A PENDING self-test is a candidate for admission when its bank is VALID and no
 load of that bank is queued or running, or when its setup breaks a
 configuration rule, and when the conditions that every job needs are met
 (CTRL.ENABLE, no safe state, no engine reset, a free credit, the fetch delay
-and, for a self-test that will run, a free staging slot). It does not need a
+and, for a self-test that will run, a free staging slot and the admission
+window). It does not need a
 completion slot. A self-test that is not a candidate stays PENDING and never
 stops the rings. Admission moves it from PENDING to BUSY, takes one credit,
 which returns when the job enters the match engine, and holds its bank, so
@@ -706,6 +735,7 @@ DESC_BASE, CPL_BASE                             Used by the next descriptor read
 REC_DATA_ID                                     Used by records assembled after the write
 CB_ADDR_LO, CB_ADDR_HI                          Used by the next load. A queued or running load keeps its address
 CREDIT                                          At once. Admission waits until the credits in use fall below a lower limit. A new delay applies from the next credit return
+ADMIT_WINDOW                                    At once. The backlog already predicted is kept, and a new fill applies from the next admission
 RANK_FRAC, RANK_FLOOR                           Copied whole into each job at its admission
 CPL_HOST_CONS, POISON_RINGS                     Used by admissions as given under contention
 WATCHDOG, RETRY, SKIP_LIMIT                     At once. A value lowered below a running count acts as given under contention

@@ -16,6 +16,7 @@
 #define HD_RETRY              0x028u
 #define HD_SKIP_LIMIT         0x02Cu
 #define HD_PROG_ERROR         0x030u
+#define HD_ADMIT_WINDOW       0x034u
 #define HD_BANK_STATUS        0x040u
 #define HD_CB_ADDR_LO         0x044u
 #define HD_CB_ADDR_HI         0x048u
@@ -55,6 +56,9 @@
 #define HD_CREDIT_VALUE(credit, delay) (((credit) & 0xFu) | (((delay) & 0xFFFFu) << 16))
 #define HD_CREDIT_RESET_LARGE 4u
 #define HD_CREDIT_RESET_SMALL 5u
+#define HD_ADMIT_WINDOW_VALUE(window, fill) (((window) & 0xFFFFu) | (((fill) & 0xFFFFu) << 16))
+#define HD_ADMIT_WINDOW_RESET_LARGE 0x06E00898u
+#define HD_ADMIT_WINDOW_RESET_SMALL 0x03B0FFFFu
 #define HD_RANK_FLOOR_MASK    0x07FFFFFFu
 #define HD_RANK_FLOOR_RESET   0x14u
 #define HD_CB_CMD_START       (1u << 31)

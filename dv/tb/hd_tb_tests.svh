@@ -13,6 +13,7 @@ task automatic check_reset_values();
   reg_check(RegCtrl, 32'h0, 32'h3, "CTRL");
   reg_check(RegStatus, 32'h9, 32'hF, "STATUS");
   reg_check(RegCredit, ResetCredit, 32'hFFFF_000F, "CREDIT");
+  reg_check(RegAdmitWindow, ResetAdmitWindow, '1, "ADMIT_WINDOW");
   reg_check(RegRankFrac, 32'h100, 32'hFFFF, "RANK_FRAC");
   reg_check(RegRankFloor, ResetRankFloor, 32'hFF_FFFF, "RANK_FLOOR");
   reg_check(RegWatchdog, 32'h1_0000, 32'hFF_FFFF, "WATCHDOG");
@@ -71,7 +72,7 @@ task automatic check_access_rules();
   logic [31:0] data;
   logic [11:0] undefined[$] = '{
       12'h00C,
-      12'h034,
+      12'h038,
       12'h03C,
       12'h050,
       12'h0FC,

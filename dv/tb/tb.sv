@@ -17,12 +17,14 @@ module tb;
   typedef hd_axi128_rsp_t axi_rsp_t;
   localparam string BuildName = "small";
   localparam logic [31:0] ResetCredit = 32'h5;
+  localparam logic [31:0] ResetAdmitWindow = 32'h03B0_FFFF;
 `else
   localparam hd_cfg_t Cfg = HdCfgLarge;
   typedef hd_axi256_req_t axi_req_t;
   typedef hd_axi256_rsp_t axi_rsp_t;
   localparam string BuildName = "large";
   localparam logic [31:0] ResetCredit = 32'h4;
+  localparam logic [31:0] ResetAdmitWindow = 32'h06E0_0898;
 `endif
   localparam logic [31:0] ResetRankFloor = 32'h14;
 

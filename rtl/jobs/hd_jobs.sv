@@ -108,6 +108,8 @@ module hd_jobs
   logic enable;
   logic [CreditW-1:0] credit_limit;
   logic [FetchDelayW-1:0] fetch_delay;
+  logic [AdmitWindowW-1:0] admit_window;
+  logic [AdmitWindowW-1:0] front_fill;
   logic [RatioW-1:0] rank_frac;
   logic [QrW-1:0] rank_floor;
   logic [NumCalSets-1:0] cal_busy;
@@ -197,6 +199,8 @@ module hd_jobs
       .enable_o        (enable),
       .credit_limit_o  (credit_limit),
       .fetch_delay_o   (fetch_delay),
+      .admit_window_o  (admit_window),
+      .front_fill_o    (front_fill),
       .rank_frac_o     (rank_frac),
       .rank_floor_o    (rank_floor),
       .cb_start_o      (cb_start),
@@ -300,6 +304,8 @@ module hd_jobs
       .drain_i          (drain),
       .credit_limit_i   (credit_limit),
       .fetch_delay_i    (fetch_delay),
+      .admit_window_i   (admit_window),
+      .front_fill_i     (front_fill),
       .rank_frac_i      (rank_frac),
       .rank_floor_i     (rank_floor),
       .ring_enable_i    (ring_enable),

@@ -14,6 +14,8 @@ module hd_jobs_admit
     input logic                                  drain_i,
     input logic [    CreditW-1:0]                credit_limit_i,
     input logic [FetchDelayW-1:0]                fetch_delay_i,
+    input logic [AdmitWindowW-1:0]               admit_window_i,
+    input logic [AdmitWindowW-1:0]               front_fill_i,
     input logic [     RatioW-1:0]                rank_frac_i,
     input logic [        QrW-1:0]                rank_floor_i,
     input logic [   NumRings-1:0]                ring_enable_i,
@@ -75,6 +77,9 @@ module hd_jobs_admit
 
   localparam int unsigned RingIdxW = $clog2(NumRings);
   localparam int unsigned CountW = 5;
+  // room for a full window, a full fill and the longest match pass
+  localparam int unsigned BacklogW = AdmitWindowW + 2;
+  localparam int unsigned MatchWordsMax = (Cfg.NumCh + Cfg.MatchElems - 1) / Cfg.MatchElems;
 
   logic [NumRings-1:0] bank_ok;
   logic [NumRings-1:0][7:0] fault;
@@ -115,6 +120,10 @@ module hd_jobs_admit
   logic [RingIdxW-1:0] last_q;
   logic [CountW-1:0] credit_q;
   logic [15:0] delay_q;
+  logic [BacklogW-1:0] backlog_q;
+  logic [BacklogW-1:0] backlog_base;
+  logic [BacklogW-1:0] job_pass;
+  logic window_ok;
   logic [NumRings-1:0][7:0] skip_q;
   logic [NumCalSets-1:0][CountW-1:0] cal_count_q;
 
@@ -261,7 +270,7 @@ module hd_jobs_admit
       else fault[r] = FaultNone;
       poisoned[r] = fault[r] != FaultNone;
       candidate[r] = head_valid_i[r] && ring_enable_i[r] && space_ok_i[r] &&
-          (poisoned[r] || ((slot_avail != '0) && !snap_valid_q));
+          (poisoned[r] || ((slot_avail != '0) && !snap_valid_q && window_ok));
     end
   end
 
@@ -278,7 +287,7 @@ module hd_jobs_admit
 
   assign st_poisoned = st_fault_q != FaultNone;
   assign st_candidate = st_valid &&
-      (st_poisoned || (st_bank_ok && (slot_avail != '0) && !snap_valid_q));
+      (st_poisoned || (st_bank_ok && (slot_avail != '0) && !snap_valid_q && window_ok));
   assign st_grant = admit_ok && st_candidate;
   assign st_admit_o = st_grant;
 
@@ -294,6 +303,30 @@ module hd_jobs_admit
       credit_q <= credit_q + CountW'(fire) - CountW'(credit_return_i && (credit_q != '0));
       if (credit_return_i) delay_q <= fetch_delay_i;
       else if (delay_q != '0) delay_q <= delay_q - 16'd1;
+    end
+  end
+
+  // Predicted match backlog: the cycles until the match engine finishes every admitted job,
+  // taking each fetch to need the worst front-end fill before its pass. A job that will run is
+  // admitted only while its own predicted match start lies within the window, because the
+  // credit bounds latency only when fetches are spaced.
+  always_comb begin
+    job_pass = BacklogW'(job_d.cw_count);
+    if ((MatchWordsMax > 1) && (32'(job_d.num_ch) > Cfg.MatchElems)) job_pass = job_pass << 1;
+    backlog_base = (backlog_q > BacklogW'(front_fill_i)) ? backlog_q : BacklogW'(front_fill_i);
+  end
+
+  assign window_ok = backlog_q <= BacklogW'(admit_window_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      backlog_q <= '0;
+    end else if (clear_i) begin
+      backlog_q <= '0;
+    end else if (fire && !sel_poisoned) begin
+      backlog_q <= backlog_base + job_pass - BacklogW'(1);
+    end else if (backlog_q != '0) begin
+      backlog_q <= backlog_q - BacklogW'(1);
     end
   end
 
@@ -453,6 +486,10 @@ module hd_jobs_admit
   a_credit_return :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     credit_return_i |-> credit_q != '0);
+
+  a_window_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    fire && !sel_poisoned |-> backlog_q <= BacklogW'(admit_window_i));
 
   a_cal_release :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)

@@ -42,6 +42,8 @@ module hd_jobs_regs
     output logic                   enable_o,
     output logic [    CreditW-1:0] credit_limit_o,
     output logic [FetchDelayW-1:0] fetch_delay_o,
+    output logic [AdmitWindowW-1:0] admit_window_o,
+    output logic [AdmitWindowW-1:0] front_fill_o,
     output logic [     RatioW-1:0] rank_frac_o,
     output logic [        QrW-1:0] rank_floor_o,
 
@@ -172,6 +174,8 @@ module hd_jobs_regs
   logic                                   enable_q;
   logic           [            3:0]       credit_limit_q;
   logic           [           15:0]       fetch_delay_q;
+  logic           [AdmitWindowW-1:0]      admit_window_q;
+  logic           [AdmitWindowW-1:0]      front_fill_q;
   logic           [           15:0]       rank_frac_q;
   logic           [        QrW-1:0]       rank_floor_q;
   logic           [           23:0]       watchdog_q;
@@ -265,6 +269,7 @@ module hd_jobs_regs
             read_only = 1'b1;
           end
           RegCredit: rdata = {fetch_delay_q, 12'b0, credit_limit_q};
+          RegAdmitWindow: rdata = {front_fill_q, admit_window_q};
           RegRankFrac: rdata = {16'b0, rank_frac_q};
           RegRankFloor: rdata = 32'(rank_floor_q);
           RegWatchdog: rdata = {8'b0, watchdog_q};
@@ -473,6 +478,8 @@ module hd_jobs_regs
       enable_q <= 1'b0;
       credit_limit_q <= 4'(Cfg.CreditReset);
       fetch_delay_q <= '0;
+      admit_window_q <= AdmitWindowW'(Cfg.WindowReset);
+      front_fill_q <= AdmitWindowW'(Cfg.FrontFillReset);
       rank_frac_q <= 16'h0100;
       rank_floor_q <= QrW'(RankFloorReset);
       watchdog_q <= 24'h010000;
@@ -490,6 +497,10 @@ module hd_jobs_regs
           RegCredit: begin
             credit_limit_q <= wdata[3:0];
             fetch_delay_q  <= wdata[31:16];
+          end
+          RegAdmitWindow: begin
+            admit_window_q <= wdata[15:0];
+            front_fill_q   <= wdata[31:16];
           end
           RegRankFrac: rank_frac_q <= wdata[15:0];
           RegRankFloor: rank_floor_q <= wdata[QrW-1:0];
@@ -583,6 +594,8 @@ module hd_jobs_regs
   assign enable_o = enable_q;
   assign credit_limit_o = credit_limit_q;
   assign fetch_delay_o = fetch_delay_q;
+  assign admit_window_o = admit_window_q;
+  assign front_fill_o = front_fill_q;
   assign rank_frac_o = rank_frac_q;
   assign rank_floor_o = rank_floor_q;
   assign cb_start_o = cb_start_q;

@@ -17,6 +17,8 @@ package hd_pkg;
     int unsigned CovMacs;
     int unsigned QrProcs;
     int unsigned CreditReset;
+    int unsigned FrontFillReset;
+    int unsigned WindowReset;
   } hd_cfg_t;
 
   localparam hd_cfg_t HdCfgLarge = '{
@@ -34,7 +36,9 @@ package hd_pkg;
       MatchElems: 8,
       CovMacs: 16,
       QrProcs: 8,
-      CreditReset: 4
+      CreditReset: 4,
+      FrontFillReset: 1760,
+      WindowReset: 2200
   };
 
   localparam hd_cfg_t HdCfgSmall = '{
@@ -52,7 +56,9 @@ package hd_pkg;
       MatchElems: 4,
       CovMacs: 16,
       QrProcs: 4,
-      CreditReset: 5
+      CreditReset: 5,
+      FrontFillReset: 944,
+      WindowReset: 65535
   };
 
   // fixed block sizes
@@ -122,6 +128,7 @@ package hd_pkg;
   localparam int unsigned CreditW = 4;
   localparam int unsigned CreditCountW = 5;
   localparam int unsigned FetchDelayW = 16;
+  localparam int unsigned AdmitWindowW = 16;
   localparam int unsigned FaultCodeW = 8;
   localparam int unsigned NumCalSets = 2;
 

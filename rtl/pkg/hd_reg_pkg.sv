@@ -13,6 +13,7 @@ package hd_reg_pkg;
   localparam logic [11:0] RegRetry = 12'h028;
   localparam logic [11:0] RegSkipLimit = 12'h02C;
   localparam logic [11:0] RegProgError = 12'h030;
+  localparam logic [11:0] RegAdmitWindow = 12'h034;
   localparam logic [11:0] RegBankStatus = 12'h040;
   localparam logic [11:0] RegCbAddrLo = 12'h044;
   localparam logic [11:0] RegCbAddrHi = 12'h048;
