@@ -17,11 +17,15 @@ synth: $(SMALL_TOP).synth $(LARGE_TOP).synth
 
 synth-unit: $(addsuffix .synth,$(UNIT))
 
+# modules that the layout's config keeps apart in a top, which synthesis keeps with their ports
+keep_modules = $(shell env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -s --no-print-directory -f $(PNR_CONFIG) \
+	DESIGN_NAME=$1 --eval='keep: ; @echo $$(SYNTH_KEEP_MODULES)' keep)
+
 # the libraries come from the flow's ASAP7 platform, so FLOW_HOME must name the flow
 %.synth:
 	@[ -d "$(SYNTH_LIB_DIR)" ] || { echo "FLOW_HOME does not hold the ASAP7 libraries: '$(FLOW_HOME)'"; exit 1; }
 	@mkdir -p $(SYNTH_DIR)/$*
 	@echo "synthesis of $*"
-	@$(SYNTH_TOOL) tools/synth.tcl $* $(SYNTH_DIR)/$* $(SYNTH_LIB_DIR) $(SYNTH_SDC) $(SYNTH_MEMORY_BITS) \
+	@SYNTH_KEEP_MODULES="$(call keep_modules,$*)" $(SYNTH_TOOL) tools/synth.tcl $* $(SYNTH_DIR)/$* $(SYNTH_LIB_DIR) $(SYNTH_SDC) $(SYNTH_MEMORY_BITS) \
 		$(SYNTH_SRCS) > $(SYNTH_DIR)/$*/synth.log 2>&1 || (grep ERROR $(SYNTH_DIR)/$*/synth.log; exit 1)
 	@grep -E '^Note: \[FLOW-04[02]\]' $(SYNTH_DIR)/$*/synth.log

@@ -12,6 +12,10 @@ foreach macro {fakeram7_128x64 fakeram7_256x256 fakeram_256x128 fakeram_256x64 f
 }
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} [concat $cell_libs $macro_libs]
 
+# units kept apart are proved one by one after layout
+if {[info exists ::env(SYNTH_KEEP_MODULES)] && $::env(SYNTH_KEEP_MODULES) ne ""} {
+  set_keep_hierarchy -ports $::env(SYNTH_KEEP_MODULES)
+}
 read_rtl -top $top {*}$sources
 set_design_rules -same_polarity
 set_thread_count 2
