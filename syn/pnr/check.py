@@ -55,6 +55,19 @@ def count_drc(path):
     return count
 
 
+def read_proofs(path, top):
+    proofs = {}
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if len(words) != 4 or not words[2].isdigit() or not words[3].isdigit():
+            fail(f"{path.name}: cannot parse '{line}'")
+        name, verdict, cells, seconds = words
+        proofs[name] = (verdict, int(cells), int(seconds))
+    if top not in proofs:
+        fail(f"{path.name}: no proof of {top}")
+    return proofs
+
+
 def run_time(log_dir):
     total = 0.0
     logs = sorted(log_dir.glob("[1-6]_*.log"))
@@ -75,7 +88,9 @@ def main():
     work, top = Path(sys.argv[1]), sys.argv[2]
     reports = work / "reports/asap7" / top / "base"
     logs = work / "logs/asap7" / top / "base"
-    for needed in (reports / "6_signoff.rpt", reports / "5_route_drc.rpt", logs / "6_report.json"):
+    verdicts = work / "equiv/verdicts.txt"
+    for needed in (reports / "6_signoff.rpt", reports / "5_route_drc.rpt", logs / "6_report.json",
+                   verdicts):
         if not needed.is_file():
             fail(f"missing {needed}")
 
@@ -90,11 +105,14 @@ def main():
     except KeyError as missing:
         fail(f"6_report.json: no {missing}")
     minutes = run_time(logs) / 60
+    proofs = read_proofs(verdicts, top)
+    proof_minutes = sum(seconds for _, _, seconds in proofs.values()) / 60
 
     figures = " ".join(f"{check}_{corner}={slacks[(check, corner)]:+.1f}"
                        for corner in CORNERS for check in CHECKS)
     summary = (f"{top} {figures} cells={cells} area={area:.1f} drc={drc} "
-               f"unrouted={unrouted} minutes={minutes:.1f}")
+               f"unrouted={unrouted} minutes={minutes:.1f} proofs={len(proofs)} "
+               f"proof_minutes={proof_minutes:.1f}")
     (work / "signoff.txt").write_text(summary + "\n")
     print(summary)
 
@@ -104,6 +122,7 @@ def main():
         faults.append(f"{drc} router DRC violations")
     if unrouted:
         faults.append(f"{unrouted} unrouted nets")
+    faults += [f"{name} {verdict}" for name, (verdict, _, _) in proofs.items() if verdict != "proved"]
     if faults:
         fail(f"{top}: " + ", ".join(faults))
     print(f"PASS {top}")

@@ -25,6 +25,15 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.15
 
+# the small build is too large to prove flat, so its units stay modules of their own through
+# synthesis and layout and are proved one by one
+ifeq ($(DESIGN_NAME),hd_doa_small)
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_KEEP_MODULES = hd_jobs hd_axi hd_e2e hd_cond hd_cov hd_qr hd_cb hd_match hd_peak \
+	hd_safety hd_alive
+endif
+export OPENROAD_HIERARCHICAL = $(if $(SYNTH_KEEP_MODULES),1,0)
+
 # pin access of the small build's score RAMs
 ifeq ($(DESIGN_NAME),hd_doa_small)
 export POST_MACRO_PLACE_TCL = $(PNR_HOME)/score_ram_access.tcl
