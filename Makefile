@@ -36,22 +36,27 @@ FORMAL_RUNS := $(addprefix formal/,$(shell bash formal/run.sh list))
 MUTANT_RUNS := $(addprefix mutant/,$(shell python3 dv/mutants/mutants.py list))
 MEASURE_RUNS := $(filter run/throughput-% run/throughput_st-% run/accuracy-%,$(TEST_RUNS))
 TOP_RUNS := $(filter-out run/unit-% $(MEASURE_RUNS),$(TEST_RUNS))
+UNIT_RUNS := $(filter run/unit-%,$(TEST_RUNS))
 TESTBENCHES := testbench/plain-small testbench/plain-large testbench/cov-small testbench/cov-large
 CHECKS := lint elab formal mutants test coverage
 
-.PHONY: ci-runs test-runs formal-runs mutant-runs $(TEST_RUNS) $(addprefix test/,$(TESTS)) \
+.PHONY: ci-runs ci-side test-runs test-side formal-runs mutant-runs $(TEST_RUNS) $(addprefix test/,$(TESTS)) \
 	$(FORMAL_RUNS) $(MUTANT_RUNS) \
 	$(TESTBENCHES) $(addprefix check/,$(CHECKS)) $(addprefix report/,$(CHECKS))
 
-# the testbenches of the top-level tests are built first with the whole budget, because most
-# tests wait for them, then the measurement runs start, and the short steps fill the gaps
-ci-runs: $(MEASURE_RUNS) $(FORMAL_RUNS) $(MUTANT_RUNS) $(TOP_RUNS) $(TEST_RUNS) check/lint check/elab \
-	check/coverage
+# The four testbenches start first, and each top-level test, longest first, once its testbench is
+# built. Make waits for a free job at the first step that is ready, which would hold the tests
+# back behind every step that is ready at once, so lint, elab, the proofs, the planted faults and
+# the unit tests run in a make call of their own beside the compiles and the tests.
+ci-runs: $(TESTBENCHES) ci-side $(MEASURE_RUNS) $(TOP_RUNS) check/coverage
+
+ci-side:
+	+@$(MAKE) --no-print-directory -k -Otarget check/lint check/elab $(FORMAL_RUNS) $(MUTANT_RUNS) \
+	  $(UNIT_RUNS) || true
 
 # each check's report goes to its own file, and a failing one is shown in full at the end
 ci:
 	@rm -rf $(LOGS) $(BUILD)/formal/*.result $(BUILD)/mutants/*.verdict
-	+@$(MAKE) --no-print-directory -k -Otarget $(TESTBENCHES) || true
 	+@$(MAKE) --no-print-directory -k -Otarget ci-runs || true
 	@mkdir -p $(LOGS)
 	@status=0; \
@@ -91,32 +96,35 @@ lint-slang:
 
 test:
 	@rm -rf $(LOGS)/test
-	+@$(MAKE) --no-print-directory -k -Otarget $(TESTBENCHES) || true
 	+@$(MAKE) --no-print-directory -k -Otarget test-runs || true
 	@bash dv/regress.sh report
 
-test-runs: $(TEST_RUNS)
+test-runs: $(TESTBENCHES) test-side $(MEASURE_RUNS) $(TOP_RUNS)
+
+test-side:
+	+@$(MAKE) --no-print-directory -k -Otarget $(UNIT_RUNS) || true
 
 # run/NAME records the verdict for the report and succeeds, so that make test and make ci still
-# reach coverage and the report after a failed test, while test/NAME fails with its test
+# reach coverage and the report after a failed test, while test/NAME fails with its test. The
+# recipes that build a model are marked with +, so that its compile joins make's job server.
 $(TEST_RUNS): run/%:
-	@bash dv/regress.sh run $*
+	+@bash dv/regress.sh run $*
 
 $(addprefix test/,$(TESTS)): test/%: run/%
 	@bash dv/regress.sh verdict $*
 
 # each top-level test waits for the testbench of its build, with or without coverage, so that a
-# failed build is retried once and not by every test
+# failed build is tried once and not by every test
 $(filter %-small,$(TOP_RUNS)): testbench/cov-small
 $(filter %-large,$(TOP_RUNS)): testbench/cov-large
 $(filter %-small,$(MEASURE_RUNS)): testbench/plain-small
 $(filter %-large,$(MEASURE_RUNS)): testbench/plain-large
 
 testbench/plain-small testbench/plain-large: testbench/plain-%:
-	@BUILD_ONLY=1 bash dv/run.sh build $*
+	+@BUILD_ONLY=1 bash dv/run.sh build $*
 
 testbench/cov-small testbench/cov-large: testbench/cov-%:
-	@BUILD_ONLY=1 COVERAGE=1 bash dv/run.sh build $*
+	+@BUILD_ONLY=1 COVERAGE=1 bash dv/run.sh build $*
 
 elab: elab-large elab-small
 
@@ -131,7 +139,7 @@ mutants:
 mutant-runs: $(MUTANT_RUNS)
 
 $(MUTANT_RUNS): mutant/%:
-	@python3 dv/mutants/mutants.py run --jobs 1 $*
+	+@python3 dv/mutants/mutants.py run --jobs 1 $*
 
 formal:
 	@rm -f $(BUILD)/formal/*.result
