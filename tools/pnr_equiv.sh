@@ -108,7 +108,12 @@ else
   mkdir -p "$work/elab"
   gatesyn elab --keep-hier --top "$top" "${lib_options[@]}" -o "$work/elab/design.v" "${sources[@]}" \
     > "$work/elab/elab.log" 2>&1 || { tail -5 "$work/elab/elab.log"; exit 1; }
-  mapfile -t modules < <(awk '$1 == "module" { split($2, head, "("); print head[1] }' "$netlist")
+  # smallest first, so that a run cut short has proved most of the modules
+  mapfile -t modules < <(awk '
+    $1 == "module" { split($2, head, "("); name = head[1]; order[name] = 0 }
+    /^ *([A-Za-z0-9_]+_ASAP7_[A-Za-z0-9_]+|fake[a-z0-9_]+) / { order[name]++ }
+    END { for (name in order) print order[name], name }
+  ' "$netlist" | sort -n | cut -d ' ' -f 2)
   mapfile -t references < <(awk '$1 == "module" { split($2, head, "("); print head[1] }' "$work/elab/design.v")
   boxes=()
   for module in "${modules[@]}"; do
