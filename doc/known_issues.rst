@@ -60,8 +60,11 @@ Missed targets
        verdict in two runs of 34 and 39 minutes, both stopped before their
        budget ran out, and the first layout's proof gave none in 47 minutes.
        The layout is also of the RTL before the last fixes of hd_jobs, hd_cb,
-       hd_alive, hd_axi and hd_e2e. The proof of the whole small build needs a
-       run of well over an hour on a free machine. The second layout failed
+       hd_alive, hd_axi and hd_e2e. The small build's units are now kept
+       apart through synthesis and layout and proved one at a time. The
+       first layout on that path routed clean, but eight of its twelve
+       proofs were refused, because dead logic removal left unread output
+       bits of the units undriven (``syn/README.rst``). The second layout failed
        detailed routing at the pins of a score RAM, which the third layout's
        cure mends (``syn/README.rst``). Every unit of the large build passes.
 
