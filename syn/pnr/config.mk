@@ -33,6 +33,10 @@ export SYNTH_KEEP_MODULES = hd_jobs hd_axi hd_e2e hd_cond hd_cov hd_qr hd_cb hd_
 	hd_safety hd_alive
 endif
 export OPENROAD_HIERARCHICAL = $(if $(SYNTH_KEEP_MODULES),1,0)
+ifneq ($(SYNTH_KEEP_MODULES),)
+export PRE_FLOORPLAN_TCL = $(PNR_HOME)/hold_module_outputs.tcl
+export POST_FLOORPLAN_TCL = $(PNR_HOME)/release_module_outputs.tcl
+endif
 
 # pin access of the small build's score RAMs
 ifeq ($(DESIGN_NAME),hd_doa_small)
