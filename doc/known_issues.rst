@@ -64,7 +64,8 @@ Missed targets
        apart through synthesis and layout and proved one at a time. The
        first layout on that path routed clean, but eight of its twelve
        proofs were refused, because dead logic removal left unread output
-       bits of the units undriven (``syn/README.rst``). The second layout failed
+       bits of the units undriven. The flow now holds those drivers, but no
+       layout of the small build has run with it (``syn/README.rst``). The second layout failed
        detailed routing at the pins of a score RAM, which the third layout's
        cure mends (``syn/README.rst``). Every unit of the large build passes.
 
