@@ -244,8 +244,10 @@ the plan was fixed.
        only when fetches are spaced.
      - high
      - The micro-rotation count is swept with the word width, and this case
-       is measured. Should it miss 3,000 cycles, a fetch starts only when its
-       predicted match start lies within a window counted in cycles.
+       is measured. With 27-bit words and 24 micro-rotations it gave 3,023
+       cycles, so a fetch now starts only when its predicted match start lies
+       within an admission window of 2,200 cycles (ADMIT_WINDOW), which
+       brought it under 3,000 cycles with the throughput kept.
      - ``latency_pair`` (large build, reads of 400 and 100 cycles, write
        back-pressure)
    * - DR16

@@ -166,6 +166,13 @@ Weaknesses
        of hd_safety to the issue enables of hd_axi. Synthesis of the whole
        design was not run on this RTL, so the slack of that path is not
        known.
+   * - Admission window
+     - The match backlog that holds a fetch back is a prediction: every job
+       is taken to need the configured front-end fill, and the backlog falls
+       by one every cycle whether or not the match engine moves. A match
+       engine held up by write back-pressure is therefore not seen, and only
+       the credit bounds the latency then. In ``latency_pair`` the window
+       leaves about 50 cycles of the 3,000-cycle target.
    * - Bus timeout stamp
      - The unit test crosses one wrap of the 24-bit stamp. An age spanning
        two wraps (more than 2^24 cycles), where the wrap count saturates, is
