@@ -172,7 +172,8 @@ Weaknesses
        by one every cycle whether or not the match engine moves. A match
        engine held up by write back-pressure is therefore not seen, and only
        the credit bounds the latency then. In ``latency_pair`` the window
-       leaves about 50 cycles of the 3,000-cycle target.
+       leaves 44 cycles of the 3,000-cycle target (2,956 at worst, team
+       simulator, seed 1).
    * - Bus timeout stamp
      - The unit test crosses one wrap of the 24-bit stamp. An age spanning
        two wraps (more than 2^24 cycles), where the wrap count saturates, is

@@ -940,16 +940,20 @@ The small build has no latency target, and it takes an admission credit of 5,
 which adds 256 cycles to its latency, so the test is listed for the large build
 only. On the small build it fails at once.
 
-=================  ==============  ===============  ================
-Simulator          Pairs           First job        Second job
-=================  ==============  ===============  ================
-Team simulator     6, seed 1       2,151 to 2,154   2,956 to 2,960
-=================  ==============  ===============  ================
+=================================  ==============  ===============  ================
+RTL, simulator                     Pairs           First job        Second job
+=================================  ==============  ===============  ================
+24-bit QR, team simulator          6, seed 1       2,151 to 2,154   2,956 to 2,960
+27-bit QR, team simulator          6, seed 1       2,213 to 2,222   3,018 to 3,023
+27-bit QR and admission window     6, seed 1       2,213 to 2,222   2,952 to 2,956
+=================================  ==============  ===============  ================
 
 The figures are in cycles. The team simulator ran from a random start state
-(``SEED=1 dv/run.sh latency_pair large poppy``). The test has not run in
-Verilator (see Random test). Changing the limit to 2,900 cycles on a scratch
-copy of the testbench made every pair fail on its second job.
+(``SEED=1 dv/run.sh latency_pair large poppy``). With the 27-bit QR word the
+second job missed the target in every pair, which led to the admission window
+of the specification. Changing the limit to 2,900 cycles on a scratch copy of
+the testbench made every pair fail on its second job. The Verilator run is
+that of ``make test``.
 
 Results
 -------
