@@ -336,8 +336,10 @@ operation). RING_SIZE is also refused while the ring holds a prefetched
 descriptor (RING_STATUS[7:4] not zero) or has a descriptor read outstanding,
 because those descriptors were read from the slots of the old size. A DESC_CONS
 write drops them, and a read that is still outstanding then completes on the bus
-and is discarded: it raises no fault, and leaves the stream's reference, its
-reference-valid flag and its skip count as they were. A descriptor read, also
+and is discarded: it raises no end-to-end fault, and leaves the stream's
+reference, its reference-valid flag and its skip count as they were. A beat of
+it that returns SLVERR or DECERR still raises the AXI read error source,
+because that source reports the bus, whatever object the beat belongs to. A descriptor read, also
 one dropped this way, is outstanding from its prefetch until its object has been
 checked, so a write whose ``pready`` comes 13 or more cycles after the read's
 last R beat no longer meets it. DESC_BASE_LO and

@@ -155,11 +155,6 @@ Weaknesses
        dropped. RING_STATUS shows such a read only once its descriptor lands,
        and a dropped read not at all, so the host learns of it from the
        refusal.
-   * - Dropped descriptor read
-     - A descriptor read dropped by a DESC_CONS write still raises the AXI
-       read error source when one of its beats returns SLVERR or DECERR,
-       because hd_axi raises it on the beat, before the checker of hd_e2e
-       discards the beat. Found by reading, not by a test.
    * - Safe-state issue path
      - hd_axi stops issuing in the cycle before the safe state on the enter
        condition of hd_safety, which is combinational from the fault inputs
