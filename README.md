@@ -40,14 +40,15 @@ that it reads or writes carries a data ID, a sequence counter and a CRC-32.
   (N up to 8, Kb up to 4, 3 angles, 2 banks of 128 codewords, 128-bit AXI,
   16 complex MACs).
 - Four descriptor rings with priority and round-robin, descriptor prefetch,
-  validation, an admission credit and completion rings advanced in order over
-  acknowledged records, with write retry.
+  validation, an admission credit and a window on the predicted match start,
+  and completion rings advanced in order over acknowledged records, with write
+  retry.
 - End-to-end checks of every inbound object at full bus width: CRC-32 (IEEE
   802.3), data ID, length, and a per-stream counter window with a skip count
   and a forward-jump rule, so a failed object never locks a stream.
 - Estimator: per-channel calibration, block-floating-point normalization,
   spatial smoothing, Hermitian covariance with forward-backward averaging, a
-  folded complex Givens QR array of 24-bit CORDIC cells, a MAC array scoring
+  folded complex Givens QR array of 27-bit CORDIC cells, a MAC array scoring
   every codeword of a bank by its squared projected norm, and a peak search
   with plateau, threshold, top-K and quadratic interpolation rules.
 - Codebook banks that load only from objects that pass every check and are
@@ -55,8 +56,9 @@ that it reads or writes carries a data ID, a sequence counter and a CRC-32.
   every sample: single-bit errors corrected and counted, double-bit errors
   poisoning the job and invalidating the bank.
 - Safety unit with per-source enables, classes and sticky status, a dual-rail
-  fault pair, safe state, stage watchdogs, alive monitoring of four sources
-  and the engine's own alive counter.
+  fault pair, a safe state that leaves no burst open on the bus, stage
+  watchdogs, a bus timeout on the oldest read and write, alive monitoring of
+  four sources and the engine's own alive counter.
 - A periodic known-answer self-test job with a CRC-32 signature of its scores
   and peaks, run through the whole datapath ahead of the rings.
 - Stray AXI R and B beats dropped and reported, and register writes that meet
