@@ -898,7 +898,8 @@ large    1 to 5           S pass           46 to 61 s
 =======  ===============  ===============  =============================
 
 These runs were made in the team simulator from a random start state (``SEED=n
-dv/run.sh random_full BUILD poppy``) on the revision before the exact resync and
+dv/run.sh random_full BUILD`` with the simulator command of ``make
+test-random-start``) on the revision before the exact resync and
 ECC counts, and their times include the compile. ``random`` passed at the same
 time at seeds 1 and 2 (small) and 1 (large).
 
@@ -949,7 +950,7 @@ RTL, simulator                     Pairs           First job        Second job
 =================================  ==============  ===============  ================
 
 The figures are in cycles. The team simulator ran from a random start state
-(``SEED=1 dv/run.sh latency_pair large poppy``). With the 27-bit QR word the
+(``make random-start/latency_pair-large``). With the 27-bit QR word the
 second job missed the target in every pair, which led to the admission window
 of the specification. Changing the limit to 2,900 cycles on a scratch copy of
 the testbench made every pair fail on its second job. The Verilator run is
