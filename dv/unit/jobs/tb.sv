@@ -7,11 +7,13 @@ module tb;
 `ifdef HD_SMALL
   localparam hd_cfg_t Cfg = HdCfgSmall;
   localparam logic [31:0] ResetCredit = 32'h5;
+  localparam logic [31:0] ResetAdmitWindow = 32'h03B0_FFFF;
 `else
   localparam hd_cfg_t Cfg = HdCfgLarge;
   localparam logic [31:0] ResetCredit = 32'h4;
+  localparam logic [31:0] ResetAdmitWindow = 32'h06E0_0898;
 `endif
-  localparam logic [31:0] ResetRankFloor = 32'h10;
+  localparam logic [31:0] ResetRankFloor = 32'h14;
 
   localparam int unsigned DataW = Cfg.AxiDataW;
   localparam int unsigned BusBytes = DataW / 8;
@@ -797,6 +799,7 @@ module tb;
     rd_check(RegCredit, ResetCredit);
     rd_check(RegRankFrac, 32'h100);
     rd_check(RegRankFloor, ResetRankFloor);
+    rd_check(RegAdmitWindow, ResetAdmitWindow);
     rd_check(RegWatchdog, 32'h10000);
     rd_check(RegRetry, 32'h3);
     rd_check(RegSkipLimit, 32'h10);
@@ -1013,9 +1016,11 @@ module tb;
     check_pulses("engine reset", 1, 1);
     $display("engine reset done");
 
-    // priority, round-robin and alive poisoning
+    // priority, round-robin and alive poisoning, with the admission window open so that a
+    // running job never waits for it and the turns stay those of the arbiter alone
     setup_ring(3, 4, 7);
     wr(RegCtrl, 32'h0);
+    wr(RegAdmitWindow, 32'h0000_FFFF);
     for (int r = 0; r < NumRings; r++) begin
       wr(ring_reg(r, OffRecCounter), 32'h8000 + r);
       wr(ring_reg(r, OffCplHostCons), 32'h0);
@@ -1044,6 +1049,7 @@ module tb;
     wait_cpl(1, 16'd2);
     wait_cpl(3, 16'd2);
     if (admit_order != expected_order) fail($sformatf("admission order %p", admit_order));
+    wr(RegAdmitWindow, ResetAdmitWindow);
     rd_check(ring_reg(1, OffRecCounter), 32'h8003);
     poison_rings <= '0;
     $display("priority done");
