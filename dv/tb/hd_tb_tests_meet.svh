@@ -1178,6 +1178,10 @@ task automatic test_meet_watchdog();
   wait_records(200_000);
   clear_faults();
 
+  // the consumer's register reads would hold the bus past the placed edges, so it pauses
+  consumer_run = 0;
+  repeat (20) @(posedge clk);
+
   // a refused write raises its source in the cycle of its pready, for comparison
   irq_after_write(edge_now() + 2, ring_reg(1, OffRingSize), 32'h4, 1'b1, refused_delay);
   if (refused_delay != 2) begin
@@ -1211,6 +1215,7 @@ task automatic test_meet_watchdog();
   mem.latency_min = 100;
   mem.latency_max = 400;
   reg_write(RegWatchdog, 32'h1_0000);
+  consumer_run = 1;
   wait_records(200_000);
   check_rings_done();
   reg_write(RegIrqEnable, 32'h0);
