@@ -41,7 +41,15 @@ Missed targets
        bits of the units undriven. The flow now holds those drivers, but no
        layout of the small build has run with it (``syn/README.rst``). The second layout failed
        detailed routing at the pins of a score RAM, which the third layout's
-       cure mends (``syn/README.rst``). Every unit of the large build passes.
+       cure mends (``syn/README.rst``). Every unit of the large build passed
+       on the RTL of its layout, but the units changed since then (hd_jobs,
+       hd_axi, hd_e2e, hd_cb, hd_match, hd_safety, hd_alive, hd_qr and
+       hd_cov) were not laid out again on the RTL of this version.
+   * - Synthesis of the small build with its units kept apart (``make synth``)
+     - With its units kept as modules for the proof, the small build misses
+       the estimate by 43 ps on the gain correction of hd_qr, inside the
+       150 ps held back for wires, on the RTL of 58ac3b5. Built flat it met
+       the clock by 31 ps. Not run again on the RTL of this version.
 
 Weaknesses
 ----------
@@ -102,15 +110,14 @@ Weaknesses
        lane tree and accumulators of hd_match) are built from a split adder
        cell because a plain sum of that width became one ripple chain.
    * - 27-bit QR word
-     - The top-level tests of the RTL with the 27-bit QR word ran in the
-       team simulator, from a random start state, and all passed but
-       the listed ``meet_ringsize``. Only a few small-build tests were
-       repeated in Verilator, so line and branch coverage was not measured,
-       and the tests were not run four-state from X. The layouts of hd_qr and hd_cov are
-       of the 24-bit RTL, and hd_cov meets 450 MHz in synthesis by 1 ps. In
-       the emulation the worst offset error of one word varies by up to a
-       factor of two between neighbouring micro-rotation counts, so the
-       margin to 0.05 step rests on six tuning runs and four held-out runs.
+     - The layouts of hd_qr and hd_cov are of the 24-bit RTL, the whole
+       builds were not synthesized with it, and hd_cov meets 450 MHz in
+       synthesis by 1 ps. Its top-level tests ran in Verilator (``.ci/run``)
+       and from a random start state in the team simulator, but not
+       four-state from X. In the emulation the worst offset error of one
+       word varies by up to a factor of two between neighbouring
+       micro-rotation counts, so the margin to 0.05 step rests on six tuning
+       runs and four held-out runs.
    * - hd_e2e verdict
      - The verdict comes 7 cycles after an object's last beat, against 5 in the
        planned cycle budget, because it waits for the object's landing

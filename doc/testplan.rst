@@ -267,6 +267,16 @@ build (slot capacity, the limits of N, Kb, K, L, V and cw_count, the bank
 count and the bus width) are taken from the configuration struct, and scenes
 from the build's own case files.
 
+The V and S columns of the tables below give the runs made test by test when
+each test was written or changed. Every test of ``dv/tests.txt`` has since run
+in Verilator in one run of ``.ci/run`` on a2410bc (the RTL with the 27-bit QR
+word and the admission window), where all passed but ``unit-jobs`` of both
+builds, which still expected the old RANK_FLOOR reset value, and
+``meet_watchdog-large``, whose placed register writes came late because the
+record consumer of the testbench held the register bus. Both tests were mended
+and then passed when run alone in Verilator. A "V not run" in a table
+therefore means only that no run was made when the row was written.
+
 Self-test, SECDED and codebook reload
 -------------------------------------
 

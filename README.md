@@ -106,37 +106,43 @@ and fails with it. The tools used for each step and their versions are listed in
 ## Version 1.0
 
 The ID register reads version 1.0, and every feature of the requirements is
-built. The release sign-off is not complete. The large build passes its
-layout sign-off unit by unit. The small build's third layout routes every net
-with no DRC violation and no negative slack at either corner, but no layout of
-the small build has a finished equivalence proof, and that layout is of the
-RTL before the last fixes below (`doc/known_issues.rst`). The QR array works on
-27-bit words with 24 micro-rotations where the requirements name 20-bit CORDIC
-cells, because neither 20-bit nor 24-bit words reach the accuracy target
-(numeric precision section of `doc/microarchitecture.rst`).
+built. The release sign-off is not complete (`doc/known_issues.rst`). The
+large build's units were laid out and proved on earlier RTL, and the units
+changed since then were not laid out again. The small build's fourth layout,
+of the RTL before the changes below, routes every net with no DRC violation
+and no negative slack at either corner, and its proof now runs unit by unit,
+but only 4 of its 12 unit proofs passed in that run (`syn/README.rst`). The
+QR array works on 27-bit words with 24 micro-rotations where the requirements
+name 20-bit CORDIC cells, because neither 20-bit nor 24-bit words reach the
+accuracy target (numeric precision section of `doc/microarchitecture.rst`).
 
 The changes since the previous state of the repository:
 
-- The specification gives the outcome of every meeting of requests on a ring,
-  register or admission of hd_jobs. A stopped ring refuses ENABLE until its
-  recovery's DESC_CONS write, RING_SIZE is refused while the ring holds
-  descriptors read under the old size, and a write to an undefined
-  calibration address is only a bus error.
-- A codebook load started during an engine-reset drain makes its bank INVALID
-  and is dropped by the clear, where it used to leave the bank VALID with the
-  old codebook.
-- The engine clear waits for the checker of hd_e2e, so that the faults of the
-  last drained beats are raised, and stray R and B beats in the clear cycle
-  are reported.
-- An alive strobe that comes with the expiry at WIN_MAX + 1 is part of the
-  expiry only.
-- The small build's layout keeps cells off the pin edges of the score RAMs.
-- New top-level tests: the `meet_*` tests of the specification's contention
-  outcomes, the `review_*` tests of the cross-unit review and `random_full`
-  (codebook bit flips, the self-test under traffic and record retries that run
-  out). `make test-x` runs the top-level tests from X in the team simulator,
-  `make gate` runs 17 tests on the small build's netlist, and four planted
-  faults (M42 to M45) cover the AXI write engine.
+- The basis and QR words are 27 bits with 24 micro-rotations, chosen in the
+  emulation on tuning seeds so that the worst offset error stays under half
+  the target. Both accuracy targets are met, also at the held-out seeds.
+  RANK_FLOOR resets to 0x14 by its residue rule.
+- Admission holds a fetch until its predicted match start lies within a
+  window (ADMIT_WINDOW), because two jobs admitted back to back from idle
+  missed the latency target with the longer QR array.
+- In the safe state no new AXI address is presented from its first cycle,
+  and accepted writes complete their bursts. A bus timeout (source 21,
+  BUS_TIMEOUT) ages the oldest read and the oldest write, also while other
+  transactions move.
+- The own alive counter resumes once a stage-watchdog hang ends.
+- A descriptor read dropped by DESC_CONS lands without its stream checks, and
+  DESC_BASE is refused while the ring is enabled or has a descriptor read
+  outstanding. The ring-state refusals are decided once in hd_jobs_regs.
+- A skip count brought to SKIP_LIMIT by a committing one-beat object now
+  raises the resync source.
+- The engine clear also waits for the codebook reads in the SECDED decoders,
+  so every read is counted and an uncorrectable word invalidates its bank.
+- New tests: `safe_entry_write`, `safe_entry_read`, `bus_timeout`,
+  `own_alive_hang`, `ecc_drain`, `meet_descbase` and `latency_pair`, a bus
+  protocol checker in every top-level test, exact resync and ECC outcomes in
+  `random` and `random_full`, and sharper `ctrl_watchdog`, `ctrl_retry`,
+  `ctrl_alive`, `meet_watchdog` and `meet_timer`. Planted faults M46 to M51
+  cover the changed lines.
 
 ## Measured results
 
@@ -147,63 +153,49 @@ targets are those of the requirements.
 | Figure | Target | Small build | Large build | Make target |
 |---|---|---|---|---|
 | Cycles per record, 2,000 jobs, reads of 100 to 400 cycles, write back-pressure, seeds 1 / 2 / 3, team simulator | 256 small, 512 large | 256.0000 / 255.9999 / 255.9999 | 512.0001 / 511.9999 / 512.0001 | `make random-start/throughput-small` and `-large`, other seeds by `SEED=n dv/run.sh` |
-| Worst latency, last snapshot beat to last record beat (cycles), seeds 1 / 2 / 3, team simulator | 3,000 (large) | 1,573 / 1,554 / 1,566 | 2,696 / 2,792 / 2,694 | same runs |
+| Worst latency, last snapshot beat to last record beat (cycles), seeds 1 / 2 / 3, team simulator | 3,000 (large) | 1,573 / 1,554 / 1,566 | 2,639 / 2,873 / 2,660 | same runs |
+| Latency of the second of two jobs admitted back to back from idle (reads of 400 and 100 cycles), worst of 6 pairs, team simulator | 3,000 (large) | no target | 2,956 | `make random-start/latency_pair-large` |
 | Cycles per record with the self-test every 1 ms (450,000 cycles), team simulator | within 1% of the above | 256.0818 (+0.03%) | 512.5435 (+0.11%) | `make random-start/throughput_st-small` and `-large` |
 | Qualifying scenes with the model's peak indices, 2,000 scenes, seed 1, team simulator | 99% | 99.9% (1,024 of 1,025) | 100% (698 of 698) | `make random-start/accuracy-small` and `-large` |
 | The same at the held-out seeds 4 / 5, team simulator | 99% | 100% (1,015 of 1,015) / 99.9% (1,002 of 1,003) | 100% (697 of 697) / 100% (690 of 690) | `SEED=4` and `SEED=5` by `dv/run.sh` |
 | Matched offsets within 0.05 grid step, seeds 1 / 4 / 5, team simulator | all | 3,074 / 3,045 / 3,008, all of them | 2,792 / 2,788 / 2,760, all of them | same runs |
 | Cycles from the offending beat to the fault pair, worst of the measured faults | 32 | 11 | 10 | `make test` (`e2e`, `stray`) |
 | QR initiation interval (cycles per basis) | 256 small, 512 large | 216 | 432 | `make test` (`unit-qr`) |
-| Line and branch coverage of the RTL, top-level tests | 90% each | 98.1% lines, 95.8% branches | 98.2% lines, 96.0% branches | `make coverage` |
+| Line and branch coverage of the RTL, top-level tests | 90% each | 98.1% lines, 95.9% branches | 98.1% lines, 96.1% branches | `make coverage` |
 | Cover points of the test plan hit | all | 41 of 41 in each build | | `make coverage` |
 | Formal proofs (small build) | all pass | 22 of 22 proof tasks, the wrap witness failing as it must | | `make formal` |
-| Planted faults | all caught, at most 2 waived | 34 killed, 5 proved equivalent, 2 waived (41 rows) | | `make mutants` |
-| Setup slack at 450 MHz with 150 ps held back for wires, synthesis estimate (ps) | 0 or more | +31 | +3 (units alone: `hd_qr` +47, `hd_match` +19, `hd_cov` +1) | `make synth`, `make synth-unit` |
-| Top-level tests four-state from X in the team simulator, on the RTL before the `meet_*`, `review_*` and `random_full` tests and fixes | all pass | every test but `accuracy` (offset target) | every test but `accuracy` (offset target) | `make test-x` |
-| Top-level tests from a random start state in the team simulator, each run by the command of `make test-random-start` | all pass | 58 of 59 pass, `meet_ringsize` fails (listed) | 58 of 59 pass, `meet_ringsize` fails (listed) | `make test-random-start` |
-| Gate-level tests (`frame`, `smoke`, `reset`, `e2e`, `alive`, `safe`, `ctrl_*`) on the synthesized small netlist of the same RTL, four-state from X, control outputs known after reset | pass | 17 of 17 pass | not run | `make gate` |
-| Layout at the WC and BC corners: routed, no DRC, no negative setup or hold slack, routed netlist equal to the RTL | all tops | whole, third layout (RTL before the last fixes): routed with 0 DRC, setup +287 / +1,089 ps and hold +50 / +19 ps at WC / BC, proof without a verdict (missed) | unit by unit: 11 of 11 units pass and are proved equal; worst setup +182 / +1,001 ps and worst hold +28 / +17 ps at WC / BC | `make pnr` |
+| Planted faults | all caught, at most 2 waived | 40 killed, 5 proved equivalent, 2 waived (47 rows) | | `make mutants` |
+| Setup slack at 450 MHz with 150 ps held back for wires, synthesis estimate (ps), RTL before this version's fixes | 0 or more | -43 with the units kept apart for the proof (+31 flat) | +3 (units alone on the 27-bit QR word: `hd_qr` +47, `hd_cov` +1; `hd_match` +19 earlier) | `make synth`, `make synth-unit` |
+| Top-level tests four-state from X in the team simulator, on the RTL of ad62098 | all pass | every test but `accuracy` (offset target) | every test but `accuracy` (offset target) | `make test-x` |
+| Top-level tests from a random start state in the team simulator, on the 27-bit QR word before the other fixes of this version | all pass | all but `meet_ringsize` (since fixed) | all but `meet_ringsize` (since fixed) | `make test-random-start` |
+| Gate-level tests (`frame`, `smoke`, `reset`, `e2e`, `alive`, `safe`, `ctrl_*`) on the synthesized small netlist of ad62098, four-state from X, control outputs known after reset | pass | 17 of 17 pass | not run | `make gate` |
+| Layout at the WC and BC corners: routed, no DRC, no negative setup or hold slack, routed netlist equal to the RTL | all tops | whole, fourth layout (RTL of 58ac3b5, before this version's fixes): routed with 0 DRC, setup +202 / +1,073 ps and hold +53 / +20 ps at WC / BC, 4 of 12 unit proofs passed (missed) | unit by unit on earlier RTL: 11 of 11 units pass and are proved equal; worst setup +182 / +1,001 ps and worst hold +28 / +17 ps at WC / BC | `make pnr` |
 
-The coverage, formal and planted-fault figures come from the last full run of
-`.ci/run`, on a clean clone of the RTL of this version (fc8a87a). That run
-failed two checks, which were then mended. The safety unit test's own alive
-model still judged a strobe at WIN_MAX + 1 as a stall, which the alive fix of
-this version makes an expiry alone, and four coverage waivers named guard lines
-of hd_e2e_check that had moved by two lines. After the mends the safety unit
-test passed on both builds and the coverage step passed over the data of that
-run, with the figures above. Every other check passed, with 128 tests passing
-and the four listed failures, two of which were the `accuracy` tests of the
-offset target. The QR array was then widened to 27-bit words with 24
-micro-rotations for that target. The width was chosen in the emulation on
-seeds 1 to 3 of both builds, and seeds 4 and 5 were held out and run once on
-the RTL. The throughput, latency, self-test cost and accuracy figures above,
-and those of the QR unit test and of the synthesis of `hd_qr` and `hd_cov`
-alone, are of the 27-bit RTL. The top-level runs of it were made in the team
-simulator from a random start state. The remaining index misses are
-classified in the numeric precision section of `doc/microarchitecture.rst`,
-and every open point is listed in `doc/known_issues.rst`.
+The coverage, formal and planted-fault figures, the Verilator runs of the
+measurement tests (throughput 256.0001 and 512.0000 cycles per record, worst
+latency 1,570 and 2,663 cycles, self-test cost 256.0818 and 512.5435, and
+the accuracy figures of seed 1 above) and every other test of `make test` come
+from one run of `.ci/run` on a clean clone of a2410bc, which took 39 minutes
+on eight cores. In that run lint, elab, formal and mutants passed, and 144
+tests passed and 3 failed. The unit test of hd_jobs still expected the old
+RANK_FLOOR reset value, and `meet_watchdog-large` placed its register writes
+late because the testbench's record consumer held the register bus, so the
+coverage step also failed, because it leaves out a failed test. Both tests
+were mended after the run and passed when run alone (`make test/NAME`). The
+width of the QR word was chosen in the emulation on seeds 1 to 3 of both
+builds, and seeds 4 and 5 were held out and run once on the RTL. The
+team-simulator figures of the table were measured on the 27-bit RTL, the
+large build's throughput and latency at seeds 1 to 3 also with the admission
+window. The remaining index misses are classified in the numeric precision
+section of `doc/microarchitecture.rst`, and every open point is listed in
+`doc/known_issues.rst`.
 
 ## Not run
 
 `make pnr`, `make gate`, `make test-x`, `make test-random-start`, `make synth`
-and `make model` run outside CI, and the figures above are from their last
-runs. `make test-x` and `make gate` ran on the RTL of ad62098, before the
-fixes of the `meet_*` and `review_*` tests. The new `meet_*`, `review_*` and `random_full` tests
-ran in Verilator on this version (in CI) and partly in the team simulator. The
-large build's netlist is not simulated, and the unit testbenches run in the
-team simulator by hand only. `make synth` of the whole builds was not run
-again on this version, whose RTL changes were laid out unit by unit. The
-layout flow and its results, with the RTL commit of each layout, are described
-in `syn/README.rst`, and the commands of each tool are in `tools/`.
-
-On the 27-bit QR word, `make coverage`, `make formal`, `make mutants`, `make
-synth`, `make pnr` and `make gate` were not run, and the layouts of `hd_qr` and
-`hd_cov` are of the 24-bit RTL. Its top-level tests ran in the team simulator.
-In Verilator (plain build, without coverage) only these runs were repeated,
-and all passed: `accuracy` at seeds 1, 4 and 5 of both builds with the figures
-above, `throughput` at seeds 1, 2 and 3 of the small build (256.0001, 256.0001
-and 255.9999 cycles per record, worst latency 1,570, 1,577 and 1,558 cycles)
-and seed 1 of the large build (512.0000, worst latency 2,663), `throughput_st`
-(256.0818 and 512.5435), and `rank`, `meet_rank_copy`, `selftest` and `smoke`
-of both builds and `fullscale` of the small build. The unit tests `unit-qr` of both builds and the covariance
-testbench of `unit-front` (alone, at seeds 1 and 2) ran in Verilator.
+and `make model` run outside CI, and none of them was run on the RTL of this
+version. The table gives the RTL of each of their last runs. The large build's
+netlist is not simulated, and the unit testbenches run in the team simulator
+by hand only. The layout flow and its results, with the RTL commit of each
+layout, are described in `syn/README.rst`, and the commands of each tool are in
+`tools/`.
