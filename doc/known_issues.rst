@@ -3,18 +3,14 @@ Known issues
 
 This is the one list of failing tests, missed targets, features not built
 yet and weaknesses found by reasoning or by a probe. A test named in the
-first column of the first table still runs in ``make test`` and is reported,
-but does not fail the run.
+table of failing tests still runs in ``make test`` and is reported, but does
+not fail the run.
 
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Test
-     - Reason
+No test of ``make test`` is known to fail on this version. A failing test is
+listed here in a table of its name (``NAME-BUILD``) and its reason.
 
 Missed targets
 --------------
