@@ -95,8 +95,8 @@ simulator's compiles and the equivalence proofs take their jobs from the same
 budget. The four testbenches are compiled first, while lint, elab, the formal
 proofs, the planted faults and the unit tests run beside the compiles, and
 each top-level test starts, the longest first, once its testbench is built.
-The last full run of `.ci/run` took 66 minutes on eight cores shared with
-layout runs, before this order. Each step
+A run of `.ci/run` on a clean clone took 39 minutes on eight cores with this
+order. Each step
 writes its log under `build/` (`build/logs/test` for the tests), and `make ci`
 closes with one line per check and the report of any check that failed.
 `make test/NAME` runs one test of the report's list (`make test/smoke-small`)
