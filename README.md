@@ -181,7 +181,9 @@ tests passed and 3 failed. The unit test of hd_jobs still expected the old
 RANK_FLOOR reset value, and `meet_watchdog-large` placed its register writes
 late because the testbench's record consumer held the register bus, so the
 coverage step also failed, because it leaves out a failed test. Both tests
-were mended after the run and passed when run alone (`make test/NAME`). The
+were mended after the run and passed when run alone (`make test/NAME`). A
+second run of `.ci/run` on a clean clone of 53d3d81, with the mends, passed
+every check in 32 minutes, with 147 tests passing and the same coverage. The
 width of the QR word was chosen in the emulation on seeds 1 to 3 of both
 builds, and seeds 4 and 5 were held out and run once on the RTL. The
 team-simulator figures of the table were measured on the 27-bit RTL, the
