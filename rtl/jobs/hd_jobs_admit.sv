@@ -9,18 +9,18 @@ module hd_jobs_admit
     input logic clear_i,
 
     // global settings
-    input logic                                  enable_i,
-    input logic                                  safe_state_i,
-    input logic                                  drain_i,
-    input logic [    CreditW-1:0]                credit_limit_i,
-    input logic [FetchDelayW-1:0]                fetch_delay_i,
-    input logic [AdmitWindowW-1:0]               admit_window_i,
-    input logic [AdmitWindowW-1:0]               front_fill_i,
-    input logic [     RatioW-1:0]                rank_frac_i,
-    input logic [        QrW-1:0]                rank_floor_i,
-    input logic [   NumRings-1:0]                ring_enable_i,
-    input logic [   NumRings-1:0][RingPrioW-1:0] ring_prio_i,
-    input logic [   NumRings-1:0]                poison_rings_i,
+    input logic                                   enable_i,
+    input logic                                   safe_state_i,
+    input logic                                   drain_i,
+    input logic [     CreditW-1:0]                credit_limit_i,
+    input logic [ FetchDelayW-1:0]                fetch_delay_i,
+    input logic [AdmitWindowW-1:0]                admit_window_i,
+    input logic [AdmitWindowW-1:0]                front_fill_i,
+    input logic [      RatioW-1:0]                rank_frac_i,
+    input logic [         QrW-1:0]                rank_floor_i,
+    input logic [    NumRings-1:0]                ring_enable_i,
+    input logic [    NumRings-1:0][RingPrioW-1:0] ring_prio_i,
+    input logic [    NumRings-1:0]                poison_rings_i,
 
     // ring heads
     input  logic     [NumRings-1:0]                 head_valid_i,
@@ -452,6 +452,12 @@ module hd_jobs_admit
   assign credits_o = credit_q;
 
 `ifndef SYNTHESIS
+  // the backlog doubles a pass for a second word, so a third word per codeword needs a multiply
+  initial begin
+    assert (MatchWordsMax <= 2)
+    else $fatal(1, "match pass prediction covers at most two words per codeword");
+  end
+
   a_job_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     !clear_i && job_valid_o && !job_ready_i |=> job_valid_o && $stable(
