@@ -131,36 +131,38 @@ the two figures. Every other test prints them over its own scenes.
 Tests
 -----
 
-The status columns give the result at seed 1 in Verilator (V) and in the team
-simulator four-state from X (S, ``make test-x``), on the current RTL. "S not
-run" marks a test that is new or changed since its last run in the team
-simulator.
-
+The status columns of every table in this plan give the result at seed 1 on
+the RTL of 53d3d81, which differs from that of 781b6f6 only by an elaboration
+check of the codeword width. V is Verilator, from the run of ``.ci/run`` on
+53d3d81, in which all 147 runs of ``make test`` passed. S is the team
+simulator (``make test-x`` or ``make test-random-start``). Neither target was
+run on this RTL, so every S column reads "not run", and each section gives the
+last team-simulator runs of its tests with their RTL.
 
 ==========  ==================================================================  ======================  ============  ============
 Test        Checks                                                              Covers                  Small         Large
 ==========  ==================================================================  ======================  ============  ============
 smoke       Reset value of every register, PSLVERR for undefined addresses,     Registers, APB4         V pass,       V pass,
-            read-only writes and each refused write, masked address bits, a                             S pass        S pass
+            read-only writes and each refused write, masked address bits, a                             S not run     S not run
             second codebook START while busy, one job end to end
 frame       Jobs on all four rings with AW and W back-pressure, every record    Use case 1              V pass,       V pass,
-            against the model, IDLE and no fault at the end                                             S pass        S pass
+            against the model, IDLE and no fault at the end                                             S not run     S not run
 e2e         Corrupted CRC, replayed, reordered, wrong data ID and wrong length  Use case 2, DR4         V pass,       V pass,
-            descriptor, snapshot block and codebook load, stray R and B                                 S pass        S pass
+            descriptor, snapshot block and codebook load, stray R and B                                 S not run     S not run
             beats: fault code and no angles, other rings continue, fault pair
             within 32 cycles. A job on a bank whose load failed is admitted
             before the next load starts
 limits      Every descriptor limit at and one above its value, alignment,       DR2, Kb above N, edge   V pass,       V pass,
-            invalid bank, configuration reject source. A job of one codeword                            S pass        S pass
+            invalid bank, configuration reject source. A job of one codeword                            S not run     S not run
             reports one peak at index 0 with offset 0 and its edge flag
 skip        Gap window 1 with a descriptor SLVERR, a snapshot CRC fault, a job  DR3, counter wrap       V pass,       V pass,
-            poisoned while the ring's previous snapshot is in flight, and                               S pass        S pass
+            poisoned while the ring's previous snapshot is in flight, and                               S not run     S not run
             snapshot counters 12, 11, 13, 14
 slverr      SLVERR mid-snapshot, DECERR on a descriptor, a record write         Use case 5              V pass,       V pass,
-            retried once, retries run out (ring stops, writes nothing more),                            S pass        S pass
+            retried once, retries run out (ring stops, writes nothing more),                            S not run     S not run
             host recovery
 reset       rst_ni and engine reset with a W burst open and reads               DR4, DR5, use case 5    V pass,       V pass,
-            outstanding, then each reset with the block idle, with only reads                           S pass        S pass
+            outstanding, then each reset with the block idle, with only reads                           S not run     S not run
             open and with no transfer open while a job computes, recovery
             with every record once after each, then SLVERR on record k, OKAY
             on k + 1, rst_ni, recovery. The first access after rst_ni waits
@@ -168,37 +170,37 @@ reset       rst_ni and engine reset with a W burst open and reads               
             back and a write is made in the cycle after the read that shows
             IN_SERVICE
 rank        All-zero block, one zero channel, two identical channels: rank,     DR6                     V pass,       V pass,
-            low-rank flag, no peaks at rank 0                                                           S pass        S pass
+            low-rank flag, no peaks at rank 0                                                           S not run     S not run
 alive       Every source: window maximum passes, one past it fails, stall,      Use case 3              V pass,       V pass,
-            jump, early, silent expiry, reaction classes 0 to 2, own counter                            S pass        S pass
+            jump, early, silent expiry, reaction classes 0 to 2, own counter                            S not run     S not run
             in the safe state, a poisoned burst and recovery without resync
 classes     Classes 0, 1 and 2 on E2E CRC, AXI read error, alive stall and      Safety                  V pass,       V pass,
-            configuration reject: fault pair, SAFE_STATUS, STATUS.SAFE,                                 S pass        S pass
+            configuration reject: fault pair, SAFE_STATUS, STATUS.SAFE,                                 S not run     S not run
             IRQ_STATUS.error, ``irq_error_o``, FAULT_FIRST, the pair and the
             interrupt after clearing, the safe state kept until an engine
             reset
 safe        Safe state from a class-2 source with jobs in the pipeline and a    Safety, review case R3  V pass,       V pass,
-            2,000-cycle watchdog bound: no AXI request, no record, no stage                             S pass        S pass
+            2,000-cycle watchdog bound: no AXI request, no record, no stage                             S not run     S not run
             watchdog, the own counter at its period, kept after the status is
             cleared, left by engine reset and by rst_ni
 bank        Bank 1 holds the codewords in reverse order and is reloaded while   Use case 4              V pass,       V pass,
-            rings 2 and 3 run on bank 0: a load queued behind a job that                                S pass        S pass
+            rings 2 and 3 run on bank 0: a load queued behind a job that                                S not run     S not run
             holds the bank, a job admitted meanwhile (0x41), a failed load
             (0x41 afterwards), a good load. Every record equals the one of the
             same scene and content on a quiet bank, and reversed codewords
             mirror every peak
 admission   A ring whose host stops consuming does not block the others,        Admission               V pass,       V pass,
-            highest priority first, round-robin among equals                                            S pass        S pass
+            highest priority first, round-robin among equals                                            S not run     S not run
 fullscale   Samples of -32768 with L x S = 256, a plateau across the codebook   DR12, DR8               V pass,       V pass,
-                                                                                                        S pass        S pass
+                                                                                                        S not run     S not run
 stray       Under traffic on all four rings: a stray R beat on an idle ID, a    DR4                     V pass,       V pass,
-            stray B response on an idle write ID, six of each, one R beat                               S pass        S pass
+            stray B response on an idle write ID, six of each, one R beat                               S not run     S not run
             between ARVALID and ARREADY, then six of every kind. The fault
             pair within 32 cycles, FAULT_STATUS holds only the stray source,
             FAULT_FIRST names it, every record is right and every job has
             exactly one
 progerr     Ring-position writes to an enabled ring with jobs in flight and to  Registers               V pass,       V pass,
-            a disabled ring that is not idle: pslverr, nothing changed,                                 S pass        S pass
+            a disabled ring that is not idle: pslverr, nothing changed,                                 S not run     S not run
             PROG_ERROR bit, programming error source and fault pair, records
             and CPL_PROD right. DESC_CONS written in the first cycle after
             the read that shows IDLE is taken, and the rewound job rewrites
@@ -208,20 +210,20 @@ progerr     Ring-position writes to an enabled ring with jobs in flight and to  
             leave PROG_ERROR clear, and a second ENG_RESET during an engine
             reset
 throughput  Cycles per record in steady state and worst latency, at read        Throughput, latency,    V pass,       V pass,
-            latency 100 to 400 with write back-pressure (2,000 jobs)            DR9                     S pass        S pass
-accuracy    Peak indices and offsets over 2,000 random scenes                   Accuracy                V fail,       V fail,
-                                                                                                        S fail        S fail
-random      About 300 jobs mixing use cases 1 to 5 from the seed (see Random    Use cases 1 to 5, DR3,  V not run,    V not run,
+            latency 100 to 400 with write back-pressure (2,000 jobs)            DR9                     S not run     S not run
+accuracy    Peak indices and offsets over 2,000 random scenes                   Accuracy                V pass,       V pass,
+                                                                                                        S not run     S not run
+random      About 300 jobs mixing use cases 1 to 5 from the seed (see Random    Use cases 1 to 5, DR3,  V pass,       V pass,
             test)                                                               DR5                     S not run     S not run
-random\_    About 200 jobs as in ``random``, with codebook bit flips, the       Use cases 1, 4 and 5,   V not run,    V not run,
+random\_    About 200 jobs as in ``random``, with codebook bit flips, the       Use cases 1, 4 and 5,   V pass,       V pass,
 full        periodic self-test under traffic and record retries that run        self-test, SECDED, DR5  S not run     S not run
             out (see Random test)
-latency\_   Two target jobs on two rings admitted back to back from idle,       Latency, DR15           not listed    V not run,
+latency\_   Two target jobs on two rings admitted back to back from idle,       Latency, DR15           not listed    V pass,
 pair        reads of 400 cycles for the first and 100 for the second, write                             S not run
             back-pressure: each job at most 3,000 cycles from its last
             snapshot beat to its last record beat (see Latency test)
-format      Inbound flags (codebook loads included), reserved descriptor        Object format, use      V fail,       V fail,
-            bytes, the unused bits of snap_addr_hi and bytes after the payload  case 2, DR2, DR3        S pass        S pass
+format      Inbound flags (codebook loads included), reserved descriptor        Object format, use      V pass,       V pass,
+            bytes, the unused bits of snap_addr_hi and bytes after the payload  case 2, DR2, DR3        S not run     S not run
             are ignored, and header bytes changed after the CRC fail it.
             Objects that fail several checks get the first code in the
             specified order, and one with an AXI error on its header beat or
@@ -233,8 +235,8 @@ format      Inbound flags (codebook loads included), reserved descriptor        
             clearing it, stream STATUS after each step. V x L at the slot
             capacity with L at its maximum and the smallest product above it,
             S at V - N + 1 with V above N, descriptors that break two rules
-corner      Runs of 2, 3 and 4 equal codewords inside the codebook and at both  DR6, DR8, edge, use     V fail,       V fail,
-            ends, a run cut to 2 by cw_count, a run on a slope, two equal runs  case 4                  S pass        S pass
+corner      Runs of 2, 3 and 4 equal codewords inside the codebook and at both  DR6, DR8, edge, use     V pass,       V pass,
+            ends, a run cut to 2 by cw_count, a run on a slope, two equal runs  case 4                  S not run     S not run
             (lower index wins), a source past the end of the scored range: the
             strongest peak, its offset and edge flag exactly as the model
             gives them. The rank scenes with record data checked for X,
@@ -267,15 +269,13 @@ build (slot capacity, the limits of N, Kb, K, L, V and cw_count, the bank
 count and the bus width) are taken from the configuration struct, and scenes
 from the build's own case files.
 
-The V and S columns of the tables below give the runs made test by test when
-each test was written or changed. Every test of ``dv/tests.txt`` has since run
-in Verilator in one run of ``.ci/run`` on a2410bc (the RTL with the 27-bit QR
-word and the admission window), where all passed but ``unit-jobs`` of both
-builds, which still expected the old RANK_FLOOR reset value, and
-``meet_watchdog-large``, whose placed register writes came late because the
-record consumer of the testbench held the register bus. Both tests were mended
-and then passed when run alone in Verilator. A "V not run" in a table
-therefore means only that no run was made when the row was written.
+An earlier run of ``.ci/run`` on a2410bc, with the same RTL as 53d3d81,
+failed ``unit-jobs`` of both builds, which still expected the old RANK_FLOOR
+reset value, and ``meet_watchdog-large``, whose placed register writes came
+late because the record consumer of the testbench held the register bus. Both
+tests were mended before 53d3d81. ``make test-x`` last ran on ad62098 and
+passed every test of this table then listed but ``accuracy`` (see Team
+simulator).
 
 Self-test, SECDED and codebook reload
 -------------------------------------
@@ -345,20 +345,22 @@ throughput_st  The throughput run (2,000 jobs, reads of 100 to 400 cycles, write
                self-test must pass with none mismatched or skipped
 =============  ============================================================================
 
-The three tests were run at seed 1 in Verilator (``dv/run.sh TEST BUILD``) on
-the RTL with the self-test, the SECDED code and the ECC registers. All three
-also pass in the team simulator from X (see Team simulator), where
-``throughput_st`` gives 256.0817 and 512.5430 cycles per record with one and
-two self-tests passed.
+The V results are from the run of ``.ci/run`` on 53d3d81, and the figures of
+``throughput_st`` from the run on a2410bc, which has the same RTL (``make
+test``). The signatures are those that ``dv/scripts/hd_fixed.py`` gives for
+scene 0 of ``frame_BUILD.txt``, which ``selftest`` requires in ST_LAST_SIG.
+All three tests also passed in the team simulator from X on ad62098 (see Team
+simulator), where ``throughput_st`` gave 256.0817 and 512.5430 cycles per
+record with one and two self-tests passed.
 
 =============  ==============  ==============  ==========================================================
 Test           Small           Large           Result
 =============  ==============  ==============  ==========================================================
 reload         V pass          V pass          Passes since the RTL clears the low-rank status bit
                                                of a record with a fault code (it was set for 0x42)
-selftest       V pass          V pass          Signature CDE9FDD6 (small) and 5D5A4B31 (large),
+selftest       V pass          V pass          Signature 37684227 (small) and EAB40A3D (large),
                                                from the emulation
-throughput_st  V pass          V pass          256.0818 and 512.5436 cycles per record with the
+throughput_st  V pass          V pass          256.0818 and 512.5435 cycles per record with the
                                                self-test on, against limits of 258.56 and 517.12.
                                                One (small) and two (large) self-tests passed
 =============  ==============  ==============  ==========================================================
@@ -367,24 +369,24 @@ Cross-unit review tests
 -----------------------
 
 These tests come from a review of the places where units meet at the top
-level, and live in ``dv/tb/hd_tb_tests_review.svh``. The V results are of seed
-1 on the RTL of fc8a87a. The S results of ``review_cb_drain`` and
-``review_crc_clear`` on the small build are of the same RTL, and the others of
-the RTL before its fixes.
+level, and live in ``dv/tb/hd_tb_tests_review.svh``. Before this RTL, in the
+team simulator at seed 1, ``review_cb_drain`` and ``review_crc_clear`` passed
+on the small build on the RTL of fc8a87a, and ``review_stray_clear`` passed on
+both builds on the RTL before the fixes of the review.
 
 ==================  ==============================================================  ============  ============
 Test                Checks                                                          Small         Large
 ==================  ==============================================================  ============  ============
 review_cb_drain     A codebook load started while an engine reset drains (a         V pass,       V pass,
-                    descriptor read held for 3,000 cycles keeps it draining) is     S pass        S not run
+                    descriptor read held for 3,000 cycles keeps it draining) is     S not run     S not run
                     dropped without reading its object, its bank reads INVALID
                     afterwards, and a job that names the bank gets the
                     bank-invalid code
 review_stray_clear  An R beat and then a B response with nothing outstanding, each  V pass,       V pass,
-                    on the bus in the cycle of the engine clear, raise the stray    S pass        S pass
+                    on the bus in the cycle of the engine clear, raise the stray    S not run     S not run
                     AXI beat source
 review_crc_clear    A descriptor whose CRC fails on its last beat, with an engine   V pass,       V pass,
-                    reset written as that beat arrives: the fault pair leaves idle  S pass        S not run
+                    reset written as that beat arrives: the fault pair leaves idle  S not run     S not run
                     within 32 cycles of the beat and the E2E CRC source is set.
                     After the recovery the descriptor is read again and its job
                     gets code 0x11
@@ -398,17 +400,18 @@ monitor and self-test timer, and live in ``dv/tb/hd_tb_tests_ctrl.svh``. Each
 of them also checks that ``pready`` and every AXI valid and ready stay low
 while ``rst_ni`` is asserted and in the two cycles of its synchronized
 release. The gate-level test runs them on the netlist as well (see Gate-level
-test).
+test). Before this RTL, every one of them passed in the team simulator from X
+and on the small build's netlist, both on ad62098.
 
 ===================  ==============================================================  ============  ============
 Test                 Checks                                                          Small         Large
 ===================  ==============================================================  ============  ============
-ctrl_regs            Writes with a partial ``pstrb`` to every register group. The    V not run,    V not run,
+ctrl_regs            Writes with a partial ``pstrb`` to every register group. The    V pass,       V pass,
                      global, stream and ring registers merge the strobe, and a       S not run     S not run
                      write with no strobe bit set leaves them as they were. The
                      safety, alive, calibration and self-test registers take the
                      whole word whatever the strobe holds
-ctrl_safety          A disabled source of class 2 sets its ALIVE_STATUS bit and      V not run,    V not run,
+ctrl_safety          A disabled source of class 2 sets its ALIVE_STATUS bit and      V pass,       V pass,
                      poisons the ring that POISON_RINGS names (0x51), but moves      S not run     S not run
                      neither the fault pair, IRQ_STATUS.error, ``irq_error_o`` nor
                      the safe state. Class 3 acts as class 2. A bit kept set
@@ -418,8 +421,8 @@ ctrl_safety          A disabled source of class 2 sets its ALIVE_STATUS bit and 
                      clear. Clears of FAULT_STATUS and IRQ_STATUS.error against an
                      alive stall swept across the write. The own alive counter
                      steps throughout
-ctrl_alive           On every source: an expiry WIN_MAX + 1 cycles after the last    V not run,    V not run,
-                     strobe, timed on the fault pair against a stall, also with      S pass        S pass
+ctrl_alive           On every source: an expiry WIN_MAX + 1 cycles after the last    V pass,       V pass,
+                     strobe, timed on the fault pair against a stall, also with      S not run     S not run
                      WIN_MAX widened during the interval, strobes exactly at
                      WIN_MIN with the count wrapping in steps of 3, an early repeat
                      (stall and early), an early jump, and a first strobe after
@@ -428,7 +431,7 @@ ctrl_alive           On every source: an expiry WIN_MAX + 1 cycles after the las
                      The first own strobe 1,000 to 1,004 cycles after the release
                      of ``rst_ni``, and an OWN_ALIVE period of 300 that applies at
                      once
-ctrl_timer           With admission off, setting ST_CTRL.ENABLE starts the count,    V not run,    V not run,
+ctrl_timer           With admission off, setting ST_CTRL.ENABLE starts the count,    V pass,       V pass,
                      and the timer expires every ST_INTERVAL cycles (PENDING after   S not run     S not run
                      the first expiry, ST_OVERRUN 1 after the second, each read 10
                      cycles either side). An ST_INTERVAL write restarts the count,
@@ -437,7 +440,7 @@ ctrl_timer           With admission off, setting ST_CTRL.ENABLE starts the count
                      CANCEL with TRIGGER in one write withdraws the pending
                      self-test with no outcome counted, a write clears ST_OVERRUN,
                      and a setup write is taken once nothing is pending
-ctrl_rings           With admission off, no descriptor is read at DESC_PROD 0, one   V not run,    V not run,
+ctrl_rings           With admission off, no descriptor is read at DESC_PROD 0, one   V pass,       V pass,
                      at DESC_PROD 1 and two with five published, as                  S not run     S not run
                      RING_STATUS[7:4] shows, and five jobs read five descriptors. A
                      ring of two entries crosses the index wrap and a ring of four
@@ -445,8 +448,8 @@ ctrl_rings           With admission off, no descriptor is read at DESC_PROD 0, o
                      entries is neither admitted nor written until the host
                      consumes. REC_COUNTER and RING_STATUS at the end, and CPL_PROD
                      never passes a record that is not written with OKAY
-ctrl_retry           One write error at RETRY 1 is mended by a second write, and     V not run,    V not run,
-                     the ring runs on. Two errors at RETRY 1, one at RETRY 0 and     S pass        S pass
+ctrl_retry           One write error at RETRY 1 is mended by a second write, and     V pass,       V pass,
+                     the ring runs on. Two errors at RETRY 1, one at RETRY 0 and     S not run     S not run
                      four at RETRY 3 stop the ring: RING_STATUS.STOPPED, the record
                      retries and AXI write sources, CPL_PROD at the failed record,
                      RETRY + 1 writes of it, no later record and no write to the
@@ -458,14 +461,14 @@ ctrl_retry           One write error at RETRY 1 is mended by a second write, and
                      the recovery, which leaves the ring enabled and not stopped.
                      Then ``rst_ni`` with writes open and reads outstanding, and
                      recovery
-ctrl_credit          Snapshot fetch times against the last snapshot beat of earlier  V not run,    V not run,
+ctrl_credit          Snapshot fetch times against the last snapshot beat of earlier  V pass,       V pass,
                      jobs. At CREDIT 1 a fetch starts only after the last beat of    S not run     S not run
                      the job before, and a fetch delay of 3,000 cycles keeps at
                      least that distance. With CREDIT lowered from its reset value
                      to 1 while jobs are in flight, no fetch that starts 200 cycles
                      after the write overlaps an earlier job. The overlap at the
                      reset credit is printed
-ctrl_engreset        An engine reset with ring 3 stopped by a write error, rings 1   V not run,    V not run,
+ctrl_engreset        An engine reset with ring 3 stopped by a write error, rings 1   V pass,       V pass,
                      and 2 done, and a ring 0 job holding bank 1 under 3,000-cycle   S not run     S not run
                      reads with a load of bank 1 queued behind it. CTRL.ENG_RESET
                      and STATUS.RESET_BUSY while it runs. Afterwards the queued
@@ -474,8 +477,8 @@ ctrl_engreset        An engine reset with ring 3 stopped by a write error, rings
                      and STOPPED are cleared. PRIORITY, RING_SIZE, REC_COUNTER,
                      PROG_ERROR, FAULT_STATUS, ECC_CORR and every other setting are
                      kept
-ctrl_watchdog        At WATCHDOG 600, a job whose descriptor is read at the usual    V not run,    V not run,
-                     latency and whose snapshot read is answered after 30,000        S pass        S pass
+ctrl_watchdog        At WATCHDOG 600, a job whose descriptor is read at the usual    V pass,       V pass,
+                     latency and whose snapshot read is answered after 30,000        S not run     S not run
                      cycles raises the stage watchdog source and SAFE_STATUS[1],
                      with the snapshot read issued and still outstanding at the
                      trip. Once cleared, the source does not fire again in the same
@@ -483,9 +486,9 @@ ctrl_watchdog        At WATCHDOG 600, a job whose descriptor is read at the usua
                      finishes when the read is answered. The same again with the
                      descriptor read held, where no snapshot read is issued before
                      the trip
-ctrl_watchdog_write  As ``ctrl_watchdog``, with AWREADY held low so that the job's   V not run,    V not run,
+ctrl_watchdog_write  As ``ctrl_watchdog``, with AWREADY held low so that the job's   V pass,       V pass,
                      record write waits                                              S not run     S not run
-ctrl_st_admit        With CREDIT 1, a checked descriptor on every ring and a         V not run,    V not run,
+ctrl_st_admit        With CREDIT 1, a checked descriptor on every ring and a         V pass,       V pass,
                      pending self-test, the first snapshot read after CTRL.ENABLE    S not run     S not run
                      is set is the self-test's (AXI ID 9). With every ring poisoned
                      by an alive stall (POISON_RINGS F) a triggered self-test still
@@ -499,24 +502,21 @@ These tests make two requests meet on one register, ring, bank or stream, and
 check the outcome given in the Contention section of the interface
 specification. They live in ``dv/tb/hd_tb_tests_meet.svh``. A sweep moves
 one request by one cycle per trial, and the outcome must change exactly once
-in the sweep, with trials on both sides of the change. At seed 1 in the team
-simulator, on an RTL before the current one, every test passed on both builds
-except ``meet_alive``, ``meet_engreset`` and ``meet_ringsize``. The RTL has
-since been fixed for all three. The V results below are of seed 1 on the RTL
-of fc8a87a, with the simulator model that ``make test`` builds, run test by
-test. ``meet_ringsize`` passed at seed 1 on the RTL of d2489e7 in the team
-simulator on both builds and in Verilator on the small build. The rows of
-``meet_timer``, ``meet_watchdog`` and ``meet_descbase`` give seed 1 on the RTL
-of 58ac3b5 in the team simulator four-state from X on both builds, where
-``meet_watchdog`` and ``meet_descbase`` failed. Both pass on the merged RTL,
-``meet_descbase`` with the DESC_BASE refusal and ``meet_watchdog`` with the
-registered watchdog trip that the specification now states.
+in the sweep, with trials on both sides of the change.
+
+Before this RTL, at seed 1 in the team simulator, every test then written
+passed on both builds except ``meet_alive``, ``meet_engreset`` and
+``meet_ringsize``, for which the RTL was then fixed. ``meet_ringsize`` passed
+on the RTL of d2489e7 on both builds. On the RTL of 58ac3b5, four-state from X
+on both builds, ``meet_timer`` passed and ``meet_watchdog`` and
+``meet_descbase`` failed, because that RTL had neither the DESC_BASE refusal
+nor the registered watchdog trip that the specification now states.
 
 ==================  ==============================================================  ============  ============
 Test                Checks                                                          Small         Large
 ==================  ==============================================================  ============  ============
-meet_timer          Writes placed on the expiry cycle of the self-test timer and    V not run,    V not run,
-                    one or two cycles either side: ENABLE cleared, ST_INTERVAL, an  S pass        S pass
+meet_timer          Writes placed on the expiry cycle of the self-test timer and    V pass,       V pass,
+                    one or two cycles either side: ENABLE cleared, ST_INTERVAL, an  S not run     S not run
                     ST_OVERRUN clear, an ST_SHAPE write, CANCEL and TRIGGER.
                     PENDING, ST_OVERRUN, ST_SHAPE and PROG_ERROR[5] as the table
                     gives them, and the skip code of the admitted self-test (0x35
@@ -577,8 +577,8 @@ meet_stop_sweep     A RING_CTRL write of ENABLE with PRIORITY 5 swept across the
                     ends stopped and disabled in every trial. A refused write
                     leaves PRIORITY 0 and sets PROG_ERROR[1], and a taken write
                     sets PRIORITY 5 and leaves PROG_ERROR clear
-meet_ringsize       RING_SIZE of a disabled idle ring is refused with two           V pass,       V not run,
-                    descriptors prefetched (PROG_ERROR[0]) and with a descriptor    S pass        S pass
+meet_ringsize       RING_SIZE of a disabled idle ring is refused with two           V pass,       V pass,
+                    descriptors prefetched (PROG_ERROR[0]) and with a descriptor    S not run     S not run
                     read outstanding, and is taken once a DESC_CONS write has
                     dropped them and the dropped read has landed. The recovery's
                     writes made with a descriptor read out, which lands after the
@@ -599,8 +599,8 @@ meet_skip_limit     The snapshot stream of ring 0 at gap window 4 with CRC      
                     of 3, the count is kept with no resync source until the next
                     header beat, which caps it and raises the resync source, and
                     that job commits
-meet_watchdog       A read held for 20,000 cycles raises nothing in 3,000 cycles    V not run,    V not run,
-                    at the reset WATCHDOG bound. WATCHDOG lowered to 1,000 must     S fail        S fail
+meet_watchdog       A read held for 20,000 cycles raises nothing in 3,000 cycles    V pass,       V pass,
+                    at the reset WATCHDOG bound. WATCHDOG lowered to 1,000 must     S not run     S not run
                     trip the stage in the cycle of the write's ``pready``, so
                     ``irq_error_o`` rises two cycles after it, as it does after a
                     refused RING_SIZE write. The stage watchdog source and
@@ -640,8 +640,8 @@ meet_stream_pair    Two descriptors of ring 0 read back to back, with the second
                     header in the cycle after the first object's last beat, as the  S not run     S not run
                     R channel must show: both good, a good one and a replay (0x12
                     for the second), and a CRC failure (0x11) and a good one
-meet_descbase       DESC_BASE_LO and DESC_BASE_HI writes to ring 0 while it is      V not run,    V not run,
-                    enabled and idle, while its descriptor request is accepted      S fail        S fail
+meet_descbase       DESC_BASE_LO and DESC_BASE_HI writes to ring 0 while it is      V pass,       V pass,
+                    enabled and idle, while its descriptor request is accepted      S not run     S not run
                     from two cycles before to two cycles after the write's
                     ``pready`` (with the ring enabled, or disabled while ARVALID
                     waits), and while it is disabled with a read outstanding. Each
@@ -672,25 +672,19 @@ the safe state in the cycle after the event and moves the pair two cycles
 after it. The watch ends when the test writes CTRL.ENG_RESET or asserts
 ``rst_ni``. The checker was seen to fail on a trial run in which the
 source was left at class 1, so that the engine kept fetching while watched.
-With the checker in place, these existing tests were run once in the team
-simulator on the small build and passed: ``smoke``, ``frame``, ``reset``,
-``safe``, ``stray``, ``e2e``, ``slverr``, ``classes``,
-``review_stray_clear``, ``meet_engreset_safe``, ``ctrl_engreset``,
-``ctrl_watchdog`` and ``meet_watchdog``. The other tests have not yet run
-with it.
+Every top-level test ran with the checker in the run of ``.ci/run`` on
+53d3d81 and passed.
 
 The tests live in ``dv/tb/hd_tb_tests_release.svh`` and raise the safe state
 with a refused DESC_CONS write while programming errors are at class 2. The
 memory model holds a read response, the write responses, ``ar_ready``,
 ``aw_ready`` or ``w_ready`` on request, or stops a read burst after a given
-beat. The results are of seed 1 on the RTL of 58ac3b5, in Verilator (V) and
-in the team simulator from a random start state (S). The coverage build of
-``make test`` did not finish on the loaded machine, so the V results come from
-a Verilator model without coverage, built with the testbench's options and
-compiled at ``-O0``.
-``bus_timeout`` and ``own_alive_hang`` fail on that RTL, which has no
-BUS_TIMEOUT register and no source 21, and keeps the own counter held after
-the hung stage moves again (Known issues).
+beat. When the tests were written, on the RTL of 58ac3b5 at seed 1,
+``safe_entry_write``, ``safe_entry_read`` and ``ecc_drain`` passed on both
+builds in Verilator and in the team simulator from a random start state, and
+``bus_timeout`` and ``own_alive_hang`` failed, because
+that RTL had no BUS_TIMEOUT register and no source 21 and kept the own counter
+held after the hung stage moved again.
 
 The ``ecc_drain`` test assumes that a job already past admission runs on
 through the drain of an engine reset, because the specification stops only
@@ -703,7 +697,7 @@ cycle after the read.
 Test               Checks                                                          Small         Large
 =================  ==============================================================  ============  ============
 safe_entry_write   The safe state entered while a record write is held at each     V pass,       V pass,
-                   step: AW waiting for ``aw_ready``, AW accepted with each W      S pass        S pass
+                   step: AW waiting for ``aw_ready``, AW accepted with each W      S not run     S not run
                    beat in turn waiting for ``w_ready``, and every beat sent with
                    B held. Descriptors are published in the safe state. After
                    the hold is released the write completes and the record lands,
@@ -711,11 +705,11 @@ safe_entry_write   The safe state entered while a record write is held at each  
                    outstanding and no valid is high. An engine reset leaves the
                    safe state, and the recovery gives one good record per job
 safe_entry_read    As ``safe_entry_write``, with an AR waiting for ``ar_ready``,   V pass,       V pass,
-                   a descriptor read stopped after each of its beats but the       S pass        S pass
+                   a descriptor read stopped after each of its beats but the       S not run     S not run
                    last, and a snapshot burst stopped after its first beat and
                    after its eighth (or its last but one)
-bus_timeout        BUS_TIMEOUT reads 10000 after reset, takes 2,000 and refuses 0  V fail,       V fail,
-                   with ``pslverr`` and no PROG_ERROR bit. At 2,000 the memory     S fail        S fail
+bus_timeout        BUS_TIMEOUT reads 10000 after reset, takes 2,000 and refuses 0  V pass,       V pass,
+                   with ``pslverr`` and no PROG_ERROR bit. At 2,000 the memory     S not run     S not run
                    model holds in turn a descriptor read response while the other
                    rings run, every B response while reads go on, ``ar_ready``,
                    ``aw_ready`` and ``w_ready``. Each time the fault pair leaves
@@ -727,8 +721,8 @@ bus_timeout        BUS_TIMEOUT reads 10000 after reset, takes 2,000 and refuses 
                    shows the engine reset still busy after 3,000 cycles, and
                    ``rst_ni``, reprogramming and recovery give one good record
                    per job with BUS_TIMEOUT back at its reset value
-own_alive_hang     OWN_ALIVE 500 and WATCHDOG 3,000, one descriptor read held and  V fail,       V fail,
-                   nothing else on the bus. The own counter steps every 500        S fail        S fail
+own_alive_hang     OWN_ALIVE 500 and WATCHDOG 3,000, one descriptor read held and  V pass,       V pass,
+                   nothing else on the bus. The own counter steps every 500        S not run     S not run
                    cycles until the stage trips (WATCHDOG + 1 cycles after the
                    last handshake) and not from 16 cycles after it. SAFE_STATUS
                    reads 2 and the stage watchdog source is set. Once the read
@@ -736,7 +730,7 @@ own_alive_hang     OWN_ALIVE 500 and WATCHDOG 3,000, one descriptor read held an
                    first R beat with the held value plus one, later steps every
                    500 cycles, SAFE_STATUS[1] clears and the job's record is good
 ecc_drain          A single flip and then a double flip in codeword 1 of bank 0,   V pass,       V pass,
-                   read by a job whose match pass falls in an engine reset held    S pass        S pass
+                   read by a job whose match pass falls in an engine reset held    S not run     S not run
                    open by a 4,000-cycle descriptor read: ECC_CORR or ECC_UNCORR
                    reads 1, ECC_LAST names the word, the ECC source is set, no
                    record is written in the drain, and the double flip leaves
@@ -913,14 +907,14 @@ test-random-start``) on the revision before the exact resync and
 ECC counts, and their times include the compile. ``random`` passed at the same
 time at seeds 1 and 2 (small) and 1 (large).
 
-The current revision predicts a single outcome for an object that fails while
+The present testbench predicts a single outcome for an object that fails while
 its skip count is at SKIP_LIMIT and for the ECC counts of poisoned jobs, and
-adds the skip-limit burst. Both tests passed in the team simulator from a
-random start state at seeds 1 to 3 on the small build, and at seeds 1 and 2 of
-``random`` and 1 to 3 of ``random_full`` on the large build, in 26 to 101 s
-per run with the compile. This revision has not run in Verilator, because the
-coverage model of the large build was still compiling after an hour on the
-loaded machine. In 10 of these 11 runs objects
+adds the skip-limit burst. On an RTL before this one, both tests passed in the
+team simulator from a random start state at seeds 1 to 3 on the small build,
+and at seeds 1 and 2 of ``random`` and 1 to 3 of ``random_full`` on the large
+build, in 26 to 101 s per run with the compile. On this RTL both passed at
+seed 1 on both builds in Verilator (``.ci/run`` on 53d3d81), and no other seed
+was run. In 10 of the 11 team-simulator runs objects
 failed while a skip count was held at its limit, and the resync source was
 never seen more often than it was due. Each new check was shown to fail once,
 on a scratch copy of the testbench with a wrong expectation.
@@ -960,11 +954,12 @@ RTL, simulator                     Pairs           First job        Second job
 =================================  ==============  ===============  ================
 
 The figures are in cycles. The team simulator ran from a random start state
-(``make random-start/latency_pair-large``). With the 27-bit QR word the
+(``make random-start/latency_pair-large``), the last row on the RTL of
+c9d20e2, which is that of 53d3d81. With the 27-bit QR word the
 second job missed the target in every pair, which led to the admission window
 of the specification. Changing the limit to 2,900 cycles on a scratch copy of
-the testbench made every pair fail on its second job. The Verilator run is
-that of ``make test``.
+the testbench made every pair fail on its second job. In Verilator the test
+passed in the run of ``.ci/run`` on 53d3d81 (``make test``).
 
 Results
 -------
@@ -972,16 +967,18 @@ Results
 =======================================  ==============  ==============  ========
 Figure                                   Small           Large           Target
 =======================================  ==============  ==============  ========
-Cycles per record, Verilator             256.000         512.000         256, 512
-Worst latency, last snapshot beat to     1,569           2,658           3,000
+Cycles per record, Verilator             256.0001        512.0000        256, 512
+Worst latency, last snapshot beat to     1,570           2,663           3,000
 record write (cycles), Verilator
-Qualifying scenes with the model's       1,020 of 1,025  697 of 698      99%
-indices                                  (99.5%)         (99.9%)
-Matched offsets within 0.05 grid step    3,069 of 3,070  2,789 of 2,791  all
+Qualifying scenes with the model's       1,024 of 1,025  698 of 698      99%
+indices                                  (99.9%)         (100%)
+Matched offsets within 0.05 grid step    3,074 of 3,074  2,792 of 2,792  all
 =======================================  ==============  ==============  ========
 
-The figures are from seed 1 with 2,000 jobs or scenes, in Verilator, on the
-current RTL (``make test``, tests ``throughput`` and ``accuracy``). The latency target applies to the large build only.
+The figures are from seed 1 with 2,000 jobs or scenes, in Verilator, in the
+run of ``.ci/run`` on a2410bc, whose RTL is that of 53d3d81 (``make test``,
+tests ``throughput`` and ``accuracy``). The latency target applies to the
+large build only.
 
 The rate is the slope of a least-squares fit of record completion times
 against record number, over every record after the first four. The random
@@ -1029,9 +1026,10 @@ Test               Small          Large
 ``accuracy``       69 s           217 s
 =================  =============  =============
 
-``make test-random-start`` was not run on this commit. In its last runs,
-with the same command, every top-level test of both builds passed but
-``accuracy``.
+``make test-random-start`` last ran on the RTL with the 27-bit QR word,
+before the other fixes of this version, and every top-level test of both
+builds passed but ``meet_ringsize``, which was fixed after that run. Neither
+target was run on the RTL of 53d3d81 or later.
 
 An assertion whose consequent reads state that the engine reset clears
 carries ``!clear_i`` in its antecedent. ``disable iff`` reads the current
@@ -1124,7 +1122,8 @@ Test                       Result                               Run time
 
 The records column counts the records checked by the reference model, and
 the reset ends are those checked for unknown control outputs. The other
-top-level tests were not run on the netlist. ``reload``, ``selftest`` and
+top-level tests were not run on the netlist, and ``make gate`` was not run
+on the RTL of 53d3d81 or later. ``reload``, ``selftest`` and
 ``corner`` need the codebook backdoor, and the large build's netlist is not
 simulated.
 
@@ -1155,8 +1154,8 @@ codebook stream's AR is accepted or BANK_STATUS reads 1, and VALID or INVALID
 as BANK_STATUS reads after the load.
 
 The last column names the tests that hit each point in a coverage run of the
-small build at seed 1 (every test of ``dv/tests.txt`` except ``throughput``
-and ``accuracy``).
+small build at seed 1 on an earlier RTL (every test of ``dv/tests.txt``
+except ``throughput`` and ``accuracy``).
 
 ===========================  ==========================================================  ==========================
 Label                        Event                                                       Tests
@@ -1214,13 +1213,12 @@ Label                        Event                                              
 ``cp_fault_42`` needs an uncorrectable codebook word, which ``reload`` makes,
 and the three self-test points need ``selftest``. Both tests joined
 ``dv/tests.txt`` after the coverage run that filled the last column, so their
-rows name them from the tests' own checks. The last full ``make coverage`` run
-hit all 41 points in both builds.
+rows name them from the tests' own checks. The coverage step of the run of
+``.ci/run`` on 53d3d81 hit all 41 points in both builds.
 
 Known failures
 --------------
 
-The accuracy run misses its offset target on both builds (see Results). The
-index target is met.
-
-Failing tests stay in and are listed in ``known_issues.rst``.
+No test of ``dv/tests.txt`` failed in the run of ``.ci/run`` on 53d3d81, and
+the accuracy run meets both its targets on both builds (see Results). A test
+that fails stays in the suite and is listed in Known issues.
