@@ -13,9 +13,6 @@ The method is the one of "A Low Complexity, High Throughput DoA Estimation Chip
 Design for Adaptive Beamforming" (section 2.2), with the array size, codebook,
 word lengths and cycle counts of this specification.
 
-This document specifies what is visible at the ports and registers of
-``hd_doa``. It is the reference for the testbench and the reference model.
-
 Builds
 ------
 
@@ -334,20 +331,21 @@ REC_COUNTER take a write only while RING_CTRL.ENABLE is clear and
 RING_STATUS.IDLE is set, and refuse it otherwise (see register writes during
 operation). RING_SIZE is also refused while the ring holds a prefetched
 descriptor (RING_STATUS[7:4] not zero) or has a descriptor read outstanding,
-because those descriptors were read from the slots of the old size. A DESC_CONS
-write drops them, and a read that is still outstanding then completes on the bus
-and is discarded: it raises no end-to-end fault, and leaves the stream's
-reference, its reference-valid flag and its skip count as they were. A beat of
-it that returns SLVERR or DECERR still raises the AXI read error source,
-because that source reports the bus, whatever object the beat belongs to. A descriptor read, also
-one dropped this way, is outstanding from its prefetch until its object has been
-checked, so a write whose ``pready`` comes 13 or more cycles after the read's
-last R beat no longer meets it. DESC_BASE_LO and
+because those descriptors were read from the slots of the old size. A
+DESC_CONS write drops them, and a read that is still outstanding then completes
+on the bus and is discarded. It raises no end-to-end fault and leaves the
+stream's reference, its reference-valid flag and its skip count as they were.
+A beat of it that returns SLVERR or DECERR still raises the AXI read error
+source, which reports the bus whatever object the beat belongs to. A
+descriptor read, also one dropped this way, is outstanding from its prefetch
+until its object has been checked, so a write whose ``pready`` comes 13 or
+more cycles after the read's last R beat no longer meets it. DESC_BASE_LO and
 DESC_BASE_HI take a write only while RING_CTRL.ENABLE is clear and the ring
 has no descriptor read outstanding, and refuse it otherwise (PROG_ERROR[r]).
-Descriptors already prefetched stay and are admitted as they were read. RING_STATUS.IDLE is set when no admitted job of the ring is
-waiting for its record completion. RING_STATUS[7:4] counts checked descriptors
-waiting for admission. A ring has at most 16 records written and not yet passed by
+Descriptors already prefetched stay and are admitted as they were read.
+RING_STATUS.IDLE is set when no admitted job of the ring is waiting for its
+record completion. RING_STATUS[7:4] counts checked descriptors waiting for
+admission. A ring has at most 16 records written and not yet passed by
 CPL_PROD, and record assembly for that ring waits beyond that. Forwarded
 writes to the safety and calibration blocks ignore ``pstrb``, and writes to
 other registers merge it.
@@ -513,8 +511,9 @@ Admission window
 The credit bounds the latency only while fetches are spaced by the match
 engine. Two jobs admitted back to back from idle, the first with 400-cycle
 reads and the second with 100-cycle reads, put the second job behind two match
-passes after a short front end, which gave about 3,020 cycles of latency in
-the large build. The engine therefore keeps a predicted match backlog: the
+passes after a short front end, which gave up to 3,023 cycles of latency in
+the large build without the window (``make random-start/latency_pair-large``).
+The engine therefore keeps a predicted match backlog, which is the number of
 cycles until the match engine will have finished every admitted job, where
 each job that will run is taken to start its pass no earlier than the front-end
 fill after its admission. When such a job is admitted, the backlog becomes
@@ -542,7 +541,7 @@ record write whose response is SLVERR or DECERR is written again, up to RETRY
 times. Later records of the same ring may be written before the retry.
 CPL_PROD advances in index order over records whose write completed OKAY, and
 a done interrupt status bit of the ring is set whenever it advances. When the
-retries of a record run out, the ring stops: RING_STATUS.STOPPED is set,
+retries of a record run out, the ring stops. RING_STATUS.STOPPED is set,
 ENABLE is cleared, the record retries source fires, and no later record of that
 ring is written until the host recovers the ring.
 
