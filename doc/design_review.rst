@@ -1,12 +1,12 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan, and a second time from the plan and the
-requirements alone. Every case of the second review held for the plan and was
-fixed in the specification and the design before its test was run. Each
-finding below was worked as a concrete case. The last column names the test
-of ``make test`` or the run that covers it.
+The architecture was reviewed before design work by reviewers who had only
+the requirements and the architecture description, and a second time from
+those two documents alone. Every case of the second review held and was fixed
+in the specification and the design before its test was run. Each finding
+below was worked as a concrete case. The last column names the test of ``make
+test`` or the run that covers it.
 
 First review
 ------------
@@ -86,7 +86,8 @@ First review
        returned +0.5.
      - medium
      - Plateaus take their offset from the width and bypass the divider.
-     - ``unit-peak`` plateaus of width 2, 3 and 4, at the edges too, ``fullscale`` (a plateau across the codebook)
+     - ``unit-peak`` plateaus of width 2, 3 and 4, at the edges too,
+       ``fullscale`` (a plateau across the codebook)
    * - DR9
      - Only an admission credit of 4 meets both the throughput and the latency
        target, and the latency margin must also absorb write back-pressure.
@@ -176,7 +177,8 @@ Review of the QR word-length change
 
 Widening the QR word by four bits (24-bit basis, residual and stored words)
 changes the architecture, so the change was reviewed in the same way from the
-requirements and the plan. Both findings held and the plan was fixed.
+requirements and the architecture description. Both findings held and the
+architecture was fixed.
 
 .. list-table::
    :header-rows: 1
@@ -223,8 +225,8 @@ Review of the release fixes and the second widening
 
 The second widening of the basis and QR words (up to 28 bits) and the safety
 changes (no new AXI address in the safe state, a bus timeout per transaction)
-were reviewed from the requirements and the plan. All four findings held and
-the plan was fixed.
+were reviewed from the requirements and the architecture description. All
+four findings held and the architecture was fixed.
 
 .. list-table::
    :header-rows: 1
@@ -245,9 +247,10 @@ the plan was fixed.
      - high
      - The micro-rotation count is swept with the word width, and this case
        is measured. With 27-bit words and 24 micro-rotations it gave 3,023
-       cycles, so a fetch now starts only when its predicted match start lies
-       within an admission window of 2,200 cycles (ADMIT_WINDOW), which
-       brought it under 3,000 cycles with the throughput kept.
+       cycles (``make random-start/latency_pair-large``), so a fetch now
+       starts only when its predicted match start lies within an admission
+       window of 2,200 cycles (ADMIT_WINDOW), which brought it to 2,956
+       cycles on the RTL of c9d20e2 with the throughput kept.
      - ``latency_pair`` (large build, reads of 400 and 100 cycles, write
        back-pressure)
    * - DR16
@@ -275,7 +278,7 @@ the plan was fixed.
        AWREADY and WREADY low in turn, own counter running)
    * - DR18
      - Choosing the smallest width with zero offset misses on three tuning
-       seeds favours a lucky pass: a width that averages 0.3 misses per run
+       seeds favours a lucky pass. A width that averages 0.3 misses per run
        passes three seeds with probability 0.41 and then misses a held-out
        seed with probability 0.45.
      - medium
