@@ -254,7 +254,7 @@ the bytes after the payload and the AXI response of each beat chosen per
 object, and predicts each fault code with the stream model of the reference
 model. ``corner`` loads bank 1 with the codebook of
 ``dv/tests/cases/corner_BUILD.txt``, which ``hd_scene.py --kind corner``
-writes: runs of codewords there are copies of one codeword, so their scores
+writes. Runs of codewords there are copies of one codeword, so their scores
 are equal, and each scene has one source at 30 dB on such a run or past the
 end of its scored range. The model scores equal codewords once, so it sees
 the same plateaus.
@@ -283,11 +283,13 @@ Self-test, SECDED and codebook reload
 The self-test job runs on the self-test stream and writes no record, so the
 testbench observes it through the self-test registers, the fault pair, the
 interrupts and the reads with AXI ID 9. The reference model does not compute
-scores bit for bit, so it cannot predict the signature. The testbench
-therefore takes a known answer: it runs the self-test once with source 18
-disabled, writes ST_LAST_SIG into ST_EXP_SIG, and requires every later run on
-the same object and bank to pass with that signature. The same scene also
-runs as a ring job on the self-test bank, and the model checks its record.
+scores bit for bit, so the expected signature comes from the emulation
+(``dv/scripts/hd_fixed.py``), which ``dv/run.sh`` runs on the self-test
+object before the test. The testbench runs the self-test once with source 18
+disabled, requires ST_LAST_SIG to equal that signature, writes it into
+ST_EXP_SIG, and requires every later run on the same object and bank to pass.
+The same scene also runs as a ring job on the self-test bank, and the model
+checks its record.
 
 Bits are flipped through the backdoor of the RAM model of each bank
 (``flip_bit`` and ``peek`` of ``dut.u_cb.g_bank[b].u_ram``). Bank word
@@ -823,11 +825,10 @@ source set may not exceed the number of raises due in the round. The test then
 checks PROG_ERROR, IRQ_STATUS and the interrupt pins, STATUS, SAFE_STATUS,
 BANK_STATUS, ECC_CORR, ECC_UNCORR, ALIVE_STATUS, DESC_CONS, RING_STATUS, and
 the reference, valid flag and skip count of each descriptor and snapshot
-stream. The skip count
-does not yet hold the jobs poisoned before their snapshot read. Clean scene jobs are checked against the
-model's exponent and rank, every clean run of a scene on the same bank content
-must give the same record, and a scene that ran on both bank contents must
-mirror its peaks. Other clean jobs are checked for rank, low-rank flag, peak
+stream. The skip count does not yet hold the jobs poisoned before their
+snapshot read. Clean scene jobs are checked against the model's exponent and
+rank, every clean run of a scene on the same bank content must give the same
+record, and a scene that ran on both bank contents must mirror its peaks. Other clean jobs are checked for rank, low-rank flag, peak
 order, edge flags and zero entries.
 
 The test was run at seeds 1 to 5 on both builds in Verilator
@@ -1016,7 +1017,8 @@ unknown value reached a control output, an accepted beat or a completed read,
 and no assertion failed. The rates at 2,000 jobs were 256.0000 and 512.0000
 cycles per record, with a worst latency of 1,573 and 2,662 cycles. The run
 with ``JOBS=200`` took 23 minutes with two tests at a time on a shared
-machine with a load of about 40. The measurement runs at 2,000 jobs took the following times.
+machine with a load of about 40. The measurement runs at 2,000 jobs took these
+times.
 
 =================  =============  =============
 Test               Small          Large
