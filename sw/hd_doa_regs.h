@@ -47,6 +47,16 @@
 #define HD_ID_MAJOR(id)       (((id) >> 8) & 0xFFu)
 #define HD_ID_MINOR(id)       ((id) & 0xFFu)
 
+#define HD_BUILD_NMAX(build)  ((build) & 0xFFu)
+#define HD_BUILD_KBMAX(build) (((build) >> 8) & 0xFFu)
+#define HD_BUILD_KMAX(build)  (((build) >> 16) & 0xFu)
+#define HD_BUILD_BANKS(build) (((build) >> 20) & 0xFu)
+#define HD_BUILD_SLOTS(build) (((build) >> 24) & 0xFu)
+#define HD_BUILD_BUS256       (1u << 28)
+#define HD_BUILD2_CODEWORDS(build2) ((build2) & 0xFFFFu)
+#define HD_BUILD2_LMAX(build2) (((build2) >> 16) & 0xFFu)
+#define HD_BUILD2_VMAX(build2) (((build2) >> 24) & 0xFFu)
+
 #define HD_CTRL_ENABLE        (1u << 0)
 #define HD_CTRL_ENG_RESET     (1u << 1)
 #define HD_STATUS_IN_SERVICE  (1u << 0)
@@ -61,6 +71,7 @@
 #define HD_ADMIT_WINDOW_RESET_SMALL 0x03B0FFFFu
 #define HD_RANK_FLOOR_MASK    0x07FFFFFFu
 #define HD_RANK_FLOOR_RESET   0x14u
+#define HD_CB_CMD_BANK(bank)  ((bank) & 3u)
 #define HD_CB_CMD_START       (1u << 31)
 #define HD_CB_CMD_BUSY        (1u << 30)
 
@@ -102,8 +113,12 @@
 #define HD_STREAM_SNAP(r)     (4u + (r))
 #define HD_STREAM_CODEBOOK    8u
 #define HD_STREAM_SELF_TEST   9u
+#define HD_STREAM_CTRL_WINDOW(window) ((window) & 0xFFu)
 #define HD_STREAM_CTRL_CNT_EN (1u << 8)
 #define HD_STREAM_CTRL_RESYNC (1u << 31)
+#define HD_STREAM_STATUS_REF(status) ((status) & 0xFFFFu)
+#define HD_STREAM_STATUS_SKIP(status) (((status) >> 16) & 0xFFu)
+#define HD_STREAM_STATUS_REF_VALID (1u << 24)
 
 /* rings */
 #define HD_RING(r)            (0x200u + 0x40u * (r))
@@ -126,6 +141,7 @@
 #define HD_RING_STATUS_ENABLE (1u << 0)
 #define HD_RING_STATUS_STOPPED (1u << 1)
 #define HD_RING_STATUS_IDLE   (1u << 2)
+#define HD_RING_STATUS_PREFETCHED(status) (((status) >> 4) & 0xFu)
 
 /* safety */
 #define HD_FAULT_STATUS       0x400u
@@ -147,6 +163,20 @@
 #define HD_ALIVE_WIN_MIN(s)   (HD_ALIVE(s) + 0x4u)
 #define HD_ALIVE_WIN_MAX(s)   (HD_ALIVE(s) + 0x8u)
 #define HD_ALIVE_STATUS(s)    (HD_ALIVE(s) + 0xCu)
+
+#define HD_FAULT_FIRST_SOURCE(first) ((first) & 0x1Fu)
+#define HD_FAULT_FIRST_STREAM(first) (((first) >> 8) & 0xFu)
+#define HD_FAULT_FIRST_VALID  (1u << 31)
+#define HD_IRQ_DONE(r)        (1u << (r))
+#define HD_IRQ_ERROR          (1u << 8)
+#define HD_POISON_RINGS_VALUE(s, rings) (((rings) & 0xFu) << (4u * (s)))
+
+#define HD_ALIVE_CTRL_ENABLE  (1u << 0)
+#define HD_ALIVE_CTRL_INCREMENT(inc) (((inc) & 0xFFu) << 8)
+#define HD_ALIVE_STALL        (1u << 0)
+#define HD_ALIVE_JUMP         (1u << 1)
+#define HD_ALIVE_EARLY        (1u << 2)
+#define HD_ALIVE_EXPIRY       (1u << 3)
 
 #define HD_ECC_LAST_ADDR(last) ((last) & 0x1FFu)
 #define HD_ECC_LAST_BANK(last) (((last) >> 16) & 3u)
@@ -185,6 +215,8 @@ enum hd_fault_source {
 #define HD_CLASS_STATUS       0u
 #define HD_CLASS_PAIR         1u
 #define HD_CLASS_SAFE         2u
+#define HD_FAULT_CLASS_REG(src) (HD_FAULT_CLASS0 + 4u * ((src) / 16u))
+#define HD_FAULT_CLASS_SHIFT(src) (2u * ((src) % 16u))
 
 #define HD_FAULT_PAIR_IDLE    0x1u
 #define HD_FAULT_PAIR_FAULT   0x2u
