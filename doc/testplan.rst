@@ -1095,31 +1095,31 @@ The netlist mode leaves out what needs the design's hierarchy:
 * the codebook backdoor (``flip_bit`` and ``peek``), so ``reload``,
   ``selftest`` and ``corner`` fail in this mode.
 
-The netlist of commit ad62098 (422,094 cells, 77,703 registers) passed every
-gate-level test at seed 1 (``make -j2 gate``). Its synthesis took 34 minutes
-and the 17 tests 26 minutes, two at a time, on a shared machine with a load
-of about 35.
+The netlist of commit 781b6f6 (469,796 cells, 85,497 registers), synthesized
+for the small build's layout by the same target that ``make gate`` calls,
+passed every gate-level test at seed 1 (``make -j2 gate``). The 17 tests took
+12 minutes, two at a time, on a shared machine with a load of 5 to 28.
 
 =========================  ===================================  ==========
 Test                       Result                               Run time
 =========================  ===================================  ==========
-``frame``                  Pass, 16 records, 1 reset end        301 s
-``smoke``                  Pass, 1 record, 2 reset ends         259 s
-``reset``                  Pass, 60 records, 6 reset ends       316 s
-``e2e``                    Pass, 73 records, 1 reset end        245 s
-``alive``                  Pass, 9 records, 1 reset end         153 s
-``safe``                   Pass, 16 records, 2 reset ends       409 s
-``ctrl_regs``              Pass, 1 reset end                    8 s
-``ctrl_safety``            Pass, 5 records, 1 reset end         21 s
-``ctrl_alive``             Pass, 1 reset end                    10 s
-``ctrl_timer``             Pass, 1 reset end                    12 s
-``ctrl_rings``             Pass, 18 records, 1 reset end        163 s
-``ctrl_retry``             Pass, 30 records, 2 reset ends       404 s
-``ctrl_credit``            Pass, 26 records, 1 reset end        266 s
-``ctrl_engreset``          Pass, 10 records, 1 reset end        200 s
-``ctrl_watchdog``          Pass, 2 records, 1 reset end         176 s
-``ctrl_watchdog_write``    Pass, 2 records, 1 reset end         91 s
-``ctrl_st_admit``          Pass, 9 records, 1 reset end         76 s
+``frame``                  Pass, 16 records, 1 reset end        37 s
+``smoke``                  Pass, 1 record, 2 reset ends         18 s
+``reset``                  Pass, 61 records, 6 reset ends       82 s
+``e2e``                    Pass, 73 records, 1 reset end        124 s
+``alive``                  Pass, 9 records, 1 reset end         32 s
+``safe``                   Pass, 16 records, 2 reset ends       192 s
+``ctrl_regs``              Pass, 1 reset end                    3 s
+``ctrl_safety``            Pass, 5 records, 1 reset end         4 s
+``ctrl_alive``             Pass, 1 reset end                    4 s
+``ctrl_timer``             Pass, 1 reset end                    4 s
+``ctrl_rings``             Pass, 18 records, 1 reset end        67 s
+``ctrl_retry``             Pass, 28 records, 2 reset ends       219 s
+``ctrl_credit``            Pass, 26 records, 1 reset end        161 s
+``ctrl_engreset``          Pass, 10 records, 1 reset end        151 s
+``ctrl_watchdog``          Pass, 2 records, 2 reset ends        230 s
+``ctrl_watchdog_write``    Pass, 2 records, 1 reset end         57 s
+``ctrl_st_admit``          Pass, 9 records, 1 reset end         57 s
 =========================  ===================================  ==========
 
 The records column counts the records checked by the reference model, and
