@@ -220,6 +220,10 @@ latency\_   Two target jobs on two rings admitted back to back from idle,       
 pair        reads of 400 cycles for the first and 100 for the second, write                             S not run
             back-pressure: each job at most 3,000 cycles from its last
             snapshot beat to its last record beat (see Latency test)
+latency\_   ``latency_pair`` and two streams from idle with every record write  Latency, use case 1,    not listed    V not run,
+wbp         held 50 cycles on its address or a data beat, and B responses       DR9, DR15                             S fail
+            after up to 400 cycles: every job at most 3,000 cycles, one record
+            each in ring order (see Latency test)
 format      Inbound flags (codebook loads included), reserved descriptor        Object format, use      V fail,       V fail,
             bytes, the unused bits of snap_addr_hi and bytes after the payload  case 2, DR2, DR3        S pass        S pass
             are ignored, and header bytes changed after the CRC fail it.
@@ -261,10 +265,10 @@ Bit flips through the RAM backdoor (use case 4) and the self-test are tested
 by ``reload`` and ``selftest`` (see Self-test, SECDED and codebook reload),
 and under random traffic by ``random_full``.
 
-Every test of ``dv/tests.txt`` runs on both builds except ``latency_pair``,
-which runs on the large build only (see Latency test). Sizes that depend on the
-build (slot capacity, the limits of N, Kb, K, L, V and cw_count, the bank
-count and the bus width) are taken from the configuration struct, and scenes
+Every test of ``dv/tests.txt`` runs on both builds except ``latency_pair`` and
+``latency_wbp``, which run on the large build only (see Latency test). Sizes
+that depend on the build (slot capacity, the limits of N, Kb, K, L, V and
+cw_count, the bank count and the bus width) are taken from the configuration struct, and scenes
 from the build's own case files.
 
 The V and S columns of the tables below give the runs made test by test when
@@ -965,6 +969,54 @@ second job missed the target in every pair, which led to the admission window
 of the specification. Changing the limit to 2,900 cycles on a scratch copy of
 the testbench made every pair fail on its second job. The Verilator run is
 that of ``make test``.
+
+``latency_wbp`` runs the same measurement under the write back-pressure that
+the interface specification allows for the latency target (admission window).
+AW and W are otherwise always ready, and every record write is held for 50
+cycles in turn on its address, its first data beat or its last data beat. The
+testbench counts at the port the cycles in which a record's address or data
+waits, and fails unless the largest count is exactly 50. B responses come 1 to
+400 cycles after the last W beat, in order (``+RESPONSE_DELAY`` sets another
+bound). The test runs three phases after one bring-up:
+
+#. the six pairs of ``latency_pair``;
+#. 40 jobs from idle on rings 0 and 1 in turn, with reads of 400 cycles on ring
+   1 and 100 on ring 0, admission opening once each ring holds a checked
+   descriptor, so that a fast job follows a slow one back to back and the
+   stream then settles at the rate of the match engine;
+#. 64 jobs on the four rings with reads of 100 to 400 cycles, as in the
+   throughput run.
+
+Every job's latency is measured from the bus as in ``latency_pair``, and every
+job must be at most 3,000 cycles. The k-th snapshot fetch and the k-th record
+write of a ring must belong to its k-th job, every job must have exactly one
+record, and the model checks each record.
+
+=================================  ==========  =======================  ============================
+Run, team simulator                Seed        Worst job                Result
+=================================  ==========  =======================  ============================
+Holds of 50 cycles                 1 / 2 / 3   3,007 / 3,004 / 3,004    fail, pairs and stream
+Holds of 0 cycles, scratch copy    1           2,954                    pass
+ADMIT_WINDOW of 2,150, scratch     1 / 2 / 3   2,954 / 2,954 / 2,955    pass
+=================================  ==========  =======================  ============================
+
+The figures are in cycles, from ``dv/run.sh latency_wbp large`` in the team
+simulator from a random start state. With the holds the second job of a pair
+misses the target by 2 to 4 cycles and the first fast job of the stream by up
+to 7, in each case when its record is held on a data beat. A hold on the
+address costs nothing at the port, because the address is presented long enough
+before the data. The window bounds these jobs at 2,950 to 2,956 cycles without
+holds, so the 50 cycles that the specification leaves for write back-pressure
+are used up a few cycles early. The streams at the match engine's rate stay
+below 2,800 cycles. At seed 1 the same run four-state from X also gave 3,007.
+The scratch runs are not part of the suite, and the throughput run was not made
+with a window of 2,150.
+
+B responses later than about four record intervals (2,048 cycles) hold records
+back. With ``+RESPONSE_DELAY=2000`` the worst job is unchanged (3,006 cycles),
+with 3,000 it took 6,295 cycles and with 6,000 it took 18,356. No more than
+four record writes were seen waiting for their B responses, over all rings
+together.
 
 Results
 -------
