@@ -528,7 +528,12 @@ The fill is the front end of the table above, 1,760 cycles in the large
 build. The latency of a job is at most its predicted match start, less its
 own shortest fetch (about 165 cycles at 100-cycle reads), plus 910 cycles of
 match, peak search and record. A window of 2,200 cycles therefore bounds it
-near 2,950 cycles and leaves 50 for write back-pressure. With the match
+near 2,950 cycles and leaves 50 for write back-pressure. Write back-pressure
+on a record is the number of cycles in which its ``aw_valid`` or one of its
+``w_valid`` beats is high and the matching ready is low. The latency target
+holds while no record meets more than 50 such cycles and every B response
+comes within 400 cycles of its record's last W beat, the longest read latency
+of the target runs. With the match
 engine saturated at C = 4, the backlog when a credit returns is four passes
 (2,048 cycles), so the window does not hold back the target rate. The small
 build has no latency target and takes a window of 65,535 cycles, which never
