@@ -250,7 +250,10 @@ four findings held and the architecture was fixed.
        cycles (``make random-start/latency_pair-large``), so a fetch now
        starts only when its predicted match start lies within an admission
        window of 2,200 cycles (ADMIT_WINDOW), which brought it to 2,956
-       cycles on the RTL of c9d20e2 with the throughput kept.
+       cycles on the RTL of c9d20e2 with the throughput kept. With every
+       record write also held 50 cycles (``latency_wbp``) that window gave
+       3,007 cycles, so its reset value is now 2,100, which gives 2,856
+       (``latency_pair``) and 2,908 (``latency_wbp``).
      - ``latency_pair`` (large build, reads of 400 and 100 cycles, write
        back-pressure)
    * - DR16

@@ -223,7 +223,7 @@ Offset   Name             Access  Reset         Fields
 0x028    RETRY            RW      3             [3:0] record write retries
 0x02C    SKIP_LIMIT       RW      10            [7:0] skip count limit
 0x030    PROG_ERROR       RW1C    0             Refused writes, see register writes during operation
-0x034    ADMIT_WINDOW     RW      build         [15:0] admission window in cycles (reset 2,200 large, 65,535 small), [31:16] front-end fill in cycles (reset 1,760 large, 944 small)
+0x034    ADMIT_WINDOW     RW      build         [15:0] admission window in cycles (reset 2,100 large, 65,535 small), [31:16] front-end fill in cycles (reset 1,760 large, 944 small)
 0x040    BANK_STATUS      RO      0             Bits [2b+1:2b] state of bank b: 0 INVALID, 1 LOADING, 2 VALID
 0x044    CB_ADDR_LO       RW      0             Codebook load object address, bits 31:0 (bits below the bus width read 0)
 0x048    CB_ADDR_HI       RW      0             [7:0] address bits 39:32
@@ -526,15 +526,16 @@ predicted within the window. Poisoned jobs are not held by it.
 The fill is the front end of the table above, 1,760 cycles in the large
 build. The latency of a job is at most its predicted match start, less its
 own shortest fetch (about 165 cycles at 100-cycle reads), plus 910 cycles of
-match, peak search and record. A window of 2,200 cycles therefore bounds it
-near 2,950 cycles and leaves 50 for write back-pressure. Write back-pressure
-on a record is the number of cycles in which its ``aw_valid`` or one of its
-``w_valid`` beats is high and the matching ready is low. The latency target
-holds while no record meets more than 50 such cycles and every B response
-comes within 400 cycles of its record's last W beat, the longest read latency
-of the target runs. With the match
-engine saturated at C = 4, the backlog when a credit returns is four passes
-(2,048 cycles), so the window does not hold back the target rate. The small
+match, peak search and record. A window of 2,100 cycles therefore bounds it
+near 2,860 cycles and leaves about 140 for write back-pressure. The latency
+target is specified for up to 50 cycles of write back-pressure per record,
+counted as the cycles in which its ``aw_valid`` or one of its ``w_valid``
+beats is high and the matching ready is low, and for B responses within 400
+cycles of the record's last W beat. The engine keeps at most four record
+writes waiting for their B responses, over all rings, so a B response later
+than about four match passes (2,048 cycles) holds back the records behind it.
+With the match engine saturated at C = 4, the backlog when a credit returns is
+four passes (2,048 cycles), so the window does not hold back the target rate. The small
 build has no latency target and takes a window of 65,535 cycles, which never
 holds a job. The window and the fill are set in ADMIT_WINDOW.
 

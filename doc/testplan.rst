@@ -223,7 +223,7 @@ pair        reads of 400 cycles for the first and 100 for the second, write     
             back-pressure: each job at most 3,000 cycles from its last
             snapshot beat to its last record beat (see Latency test)
 latency\_   ``latency_pair`` and two streams from idle with every record write  Latency, use case 1,    not listed    V not run,
-wbp         held 50 cycles on its address or a data beat, and B responses       DR9, DR15                             S fail
+wbp         held 50 cycles on its address or a data beat, and B responses       DR9, DR15                             S pass
             after up to 400 cycles: every job at most 3,000 cycles, one record
             each in ring order (see Latency test)
 format      Inbound flags (codebook loads included), reserved descriptor        Object format, use      V pass,       V pass,
@@ -956,10 +956,11 @@ RTL, simulator                     Pairs           First job        Second job
 24-bit QR, team simulator          6, seed 1       2,151 to 2,154   2,956 to 2,960
 27-bit QR, team simulator          6, seed 1       2,213 to 2,222   3,018 to 3,023
 27-bit QR and admission window     6, seed 1       2,213 to 2,222   2,952 to 2,956
+Window reset 2,100                 6, seed 1       2,213 to 2,222   2,852 to 2,856
 =================================  ==============  ===============  ================
 
 The figures are in cycles. The team simulator ran from a random start state
-(``make random-start/latency_pair-large``), the last row on the RTL of
+(``make random-start/latency_pair-large``), the third row on the RTL of
 c9d20e2, which is that of 53d3d81. With the 27-bit QR word the
 second job missed the target in every pair, which led to the admission window
 of the specification. Changing the limit to 2,900 cycles on a scratch copy of
@@ -991,9 +992,10 @@ record, and the model checks each record.
 =================================  ==========  =======================  ============================
 Run, team simulator                Seed        Worst job                Result
 =================================  ==========  =======================  ============================
-Holds of 50 cycles                 1 / 2 / 3   3,007 / 3,004 / 3,004    fail, pairs and stream
-Holds of 0 cycles, scratch copy    1           2,954                    pass
-ADMIT_WINDOW of 2,150, scratch     1 / 2 / 3   2,954 / 2,954 / 2,955    pass
+Window 2,200, holds of 50 cycles   1 / 2 / 3   3,007 / 3,004 / 3,004    fail, pairs and stream
+Window 2,200, holds of 0 cycles    1           2,954                    pass
+Window 2,150 by register           1 / 2 / 3   2,954 / 2,954 / 2,955    pass
+Window reset 2,100                 1           2,908                    pass
 =================================  ==========  =======================  ============================
 
 The figures are in cycles, from ``dv/run.sh latency_wbp large`` in the team
@@ -1005,8 +1007,12 @@ before the data. The window bounds these jobs at 2,950 to 2,956 cycles without
 holds, so the 50 cycles that the specification leaves for write back-pressure
 are used up a few cycles early. The streams at the match engine's rate stay
 below 2,800 cycles. At seed 1 the same run four-state from X also gave 3,007.
-The scratch runs are not part of the suite, and the throughput run was not made
-with a window of 2,150.
+The scratch runs are not part of the suite. The window's reset value was then
+lowered to 2,100 (large build), and the last row and the last row of the
+``latency_pair`` table come from that RTL. With it the throughput run of the
+large build gave 512.0001, 512.0000 and 512.0001 cycles per record at seeds 1
+to 3, and ``throughput_st`` 512.5435, the same as with 2,200 (team simulator,
+``SEED=n dv/run.sh throughput large``).
 
 B responses later than about four record intervals (2,048 cycles) hold records
 back. With ``+RESPONSE_DELAY=2000`` the worst job is unchanged (3,006 cycles),

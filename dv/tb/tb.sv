@@ -24,7 +24,7 @@ module tb;
   typedef hd_axi256_rsp_t axi_rsp_t;
   localparam string BuildName = "large";
   localparam logic [31:0] ResetCredit = 32'h4;
-  localparam logic [31:0] ResetAdmitWindow = 32'h06E0_0898;
+  localparam logic [31:0] ResetAdmitWindow = 32'h06E0_0834;
 `endif
   localparam logic [31:0] ResetRankFloor = 32'h14;
 

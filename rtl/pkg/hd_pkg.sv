@@ -38,7 +38,7 @@ package hd_pkg;
       QrProcs: 8,
       CreditReset: 4,
       FrontFillReset: 1760,
-      WindowReset: 2200
+      WindowReset: 2100
   };
 
   localparam hd_cfg_t HdCfgSmall = '{

@@ -11,7 +11,7 @@ module tb;
 `else
   localparam hd_cfg_t Cfg = HdCfgLarge;
   localparam logic [31:0] ResetCredit = 32'h4;
-  localparam logic [31:0] ResetAdmitWindow = 32'h06E0_0898;
+  localparam logic [31:0] ResetAdmitWindow = 32'h06E0_0834;
 `endif
   localparam logic [31:0] ResetRankFloor = 32'h14;
 
