@@ -1008,30 +1008,28 @@ measurement tests. Note that ``throughput_st`` fails with fewer than about
 1,760 jobs in the small build and 880 in the large build, because its run
 must outlast the self-test interval of 450,000 cycles.
 
-``make -j2 test-x`` was run on both builds on commit ad62098, first with
-``JOBS=200``, and the six measurement runs were then repeated with the
-default 2,000 jobs (``make -j2 x/throughput-small ...``). Every test passed
-except ``accuracy``, which misses its offset target exactly as in Verilator
-(3,069 of 3,070 offsets in the small build and 2,789 of 2,791 in the large
-build). With 200 jobs ``throughput_st`` failed on both builds because no
-self-test came due, and ``accuracy-large`` passed on its 200 scenes. No
+``make -j2 test-x`` and then ``make -j2 test-random-start`` were run on both
+builds on the release RTL (781b6f6), with each simulation on one thread and
+the default 2,000 jobs in the measurement tests. All 131 top-level tests
+passed in both runs, 65 of the small build and 66 of the large build, so every
+test that the tables above mark "S not run" has since passed from X. No
 unknown value reached a control output, an accepted beat or a completed read,
-and no assertion failed. The rates at 2,000 jobs were 256.0000 and 512.0000
-cycles per record, with a worst latency of 1,573 and 2,662 cycles. The run
-with ``JOBS=200`` took 23 minutes with two tests at a time on a shared
-machine with a load of about 40. The measurement runs at 2,000 jobs took the following times.
+and the simulator reported no failed assertion. The two runs gave the same
+figures. The rates were 256.0000 and 512.0001 cycles per record, with a worst
+latency of 1,573 and 2,639 cycles, and 256.0818 and 512.5435 with the
+self-test running. Peak indices matched in 1,024 of 1,025 qualifying scenes in
+the small build and 698 of 698 in the large build, and every matched offset
+was within 0.05 step. The runs took 17 and 16 minutes with two tests at a time
+on a shared machine with a load of 5 to 27. The measurement tests took the
+following times, scene generation included.
 
-=================  =============  =============
-Test               Small          Large
-=================  =============  =============
-``throughput``     62 s           144 s
-``throughput_st``  99 s           272 s
-``accuracy``       69 s           217 s
-=================  =============  =============
-
-``make test-random-start`` was not run on this commit. In its last runs,
-with the same command, every top-level test of both builds passed but
-``accuracy``.
+=================  ===========  ===========  ============  ============
+Test               Small, X     Large, X     Small, rand.  Large, rand.
+=================  ===========  ===========  ============  ============
+``throughput``     23 s         66 s         37 s          117 s
+``throughput_st``  25 s         83 s         53 s          131 s
+``accuracy``       30 s         73 s         42 s          146 s
+=================  ===========  ===========  ============  ============
 
 An assertion whose consequent reads state that the engine reset clears
 carries ``!clear_i`` in its antecedent. ``disable iff`` reads the current
