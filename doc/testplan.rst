@@ -143,26 +143,26 @@ tests).
 Test        Checks                                                              Covers                  Small         Large
 ==========  ==================================================================  ======================  ============  ============
 smoke       Reset value of every register, PSLVERR for undefined addresses,     Registers, APB4         V pass,       V pass,
-            read-only writes and each refused write, masked address bits, a                             S pass         S pass    
+            read-only writes and each refused write, masked address bits, a                             S pass        S pass
             second codebook START while busy, one job end to end
 frame       Jobs on all four rings with AW and W back-pressure, every record    Use case 1              V pass,       V pass,
-            against the model, IDLE and no fault at the end                                             S pass         S pass    
+            against the model, IDLE and no fault at the end                                             S pass        S pass
 e2e         Corrupted CRC, replayed, reordered, wrong data ID and wrong length  Use case 2, DR4         V pass,       V pass,
-            descriptor, snapshot block and codebook load, stray R and B                                 S pass         S pass    
+            descriptor, snapshot block and codebook load, stray R and B                                 S pass        S pass
             beats: fault code and no angles, other rings continue, fault pair
             within 32 cycles. A job on a bank whose load failed is admitted
             before the next load starts
 limits      Every descriptor limit at and one above its value, alignment,       DR2, Kb above N, edge   V pass,       V pass,
-            invalid bank, configuration reject source. A job of one codeword                            S pass         S pass    
+            invalid bank, configuration reject source. A job of one codeword                            S pass        S pass
             reports one peak at index 0 with offset 0 and its edge flag
 skip        Gap window 1 with a descriptor SLVERR, a snapshot CRC fault, a job  DR3, counter wrap       V pass,       V pass,
-            poisoned while the ring's previous snapshot is in flight, and                               S pass         S pass    
+            poisoned while the ring's previous snapshot is in flight, and                               S pass        S pass
             snapshot counters 12, 11, 13, 14
 slverr      SLVERR mid-snapshot, DECERR on a descriptor, a record write         Use case 5              V pass,       V pass,
-            retried once, retries run out (ring stops, writes nothing more),                            S pass         S pass    
+            retried once, retries run out (ring stops, writes nothing more),                            S pass        S pass
             host recovery
 reset       rst_ni and engine reset with a W burst open and reads               DR4, DR5, use case 5    V pass,       V pass,
-            outstanding, then each reset with the block idle, with only reads                           S pass         S pass    
+            outstanding, then each reset with the block idle, with only reads                           S pass        S pass
             open and with no transfer open while a job computes, recovery
             with every record once after each, then SLVERR on record k, OKAY
             on k + 1, rst_ni, recovery. The first access after rst_ni waits
@@ -170,37 +170,37 @@ reset       rst_ni and engine reset with a W burst open and reads               
             back and a write is made in the cycle after the read that shows
             IN_SERVICE
 rank        All-zero block, one zero channel, two identical channels: rank,     DR6                     V pass,       V pass,
-            low-rank flag, no peaks at rank 0                                                           S pass         S pass    
+            low-rank flag, no peaks at rank 0                                                           S pass        S pass
 alive       Every source: window maximum passes, one past it fails, stall,      Use case 3              V pass,       V pass,
-            jump, early, silent expiry, reaction classes 0 to 2, own counter                            S pass         S pass    
+            jump, early, silent expiry, reaction classes 0 to 2, own counter                            S pass        S pass
             in the safe state, a poisoned burst and recovery without resync
 classes     Classes 0, 1 and 2 on E2E CRC, AXI read error, alive stall and      Safety                  V pass,       V pass,
-            configuration reject: fault pair, SAFE_STATUS, STATUS.SAFE,                                 S pass         S pass    
+            configuration reject: fault pair, SAFE_STATUS, STATUS.SAFE,                                 S pass        S pass
             IRQ_STATUS.error, ``irq_error_o``, FAULT_FIRST, the pair and the
             interrupt after clearing, the safe state kept until an engine
             reset
 safe        Safe state from a class-2 source with jobs in the pipeline and a    Safety, review case R3  V pass,       V pass,
-            2,000-cycle watchdog bound: no AXI request, no record, no stage                             S pass         S pass    
+            2,000-cycle watchdog bound: no AXI request, no record, no stage                             S pass        S pass
             watchdog, the own counter at its period, kept after the status is
             cleared, left by engine reset and by rst_ni
 bank        Bank 1 holds the codewords in reverse order and is reloaded while   Use case 4              V pass,       V pass,
-            rings 2 and 3 run on bank 0: a load queued behind a job that                                S pass         S pass    
+            rings 2 and 3 run on bank 0: a load queued behind a job that                                S pass        S pass
             holds the bank, a job admitted meanwhile (0x41), a failed load
             (0x41 afterwards), a good load. Every record equals the one of the
             same scene and content on a quiet bank, and reversed codewords
             mirror every peak
 admission   A ring whose host stops consuming does not block the others,        Admission               V pass,       V pass,
-            highest priority first, round-robin among equals                                            S pass         S pass    
+            highest priority first, round-robin among equals                                            S pass        S pass
 fullscale   Samples of -32768 with L x S = 256, a plateau across the codebook   DR12, DR8               V pass,       V pass,
-                                                                                                        S pass         S pass    
+                                                                                                        S pass        S pass
 stray       Under traffic on all four rings: a stray R beat on an idle ID, a    DR4                     V pass,       V pass,
-            stray B response on an idle write ID, six of each, one R beat                               S pass         S pass    
+            stray B response on an idle write ID, six of each, one R beat                               S pass        S pass
             between ARVALID and ARREADY, then six of every kind. The fault
             pair within 32 cycles, FAULT_STATUS holds only the stray source,
             FAULT_FIRST names it, every record is right and every job has
             exactly one
 progerr     Ring-position writes to an enabled ring with jobs in flight and to  Registers               V pass,       V pass,
-            a disabled ring that is not idle: pslverr, nothing changed,                                 S pass         S pass    
+            a disabled ring that is not idle: pslverr, nothing changed,                                 S pass        S pass
             PROG_ERROR bit, programming error source and fault pair, records
             and CPL_PROD right. DESC_CONS written in the first cycle after
             the read that shows IDLE is taken, and the rewound job rewrites
@@ -210,16 +210,16 @@ progerr     Ring-position writes to an enabled ring with jobs in flight and to  
             leave PROG_ERROR clear, and a second ENG_RESET during an engine
             reset
 throughput  Cycles per record in steady state and worst latency, at read        Throughput, latency,    V pass,       V pass,
-            latency 100 to 400 with write back-pressure (2,000 jobs)            DR9                     S pass         S pass    
+            latency 100 to 400 with write back-pressure (2,000 jobs)            DR9                     S pass        S pass
 accuracy    Peak indices and offsets over 2,000 random scenes                   Accuracy                V pass,       V pass,
-                                                                                                        S pass         S pass    
+                                                                                                        S pass        S pass
 random      About 300 jobs mixing use cases 1 to 5 from the seed (see Random    Use cases 1 to 5, DR3,  V pass,       V pass,
-            test)                                                               DR5                     S pass         S pass    
+            test)                                                               DR5                     S pass        S pass
 random\_    About 200 jobs as in ``random``, with codebook bit flips, the       Use cases 1, 4 and 5,   V pass,       V pass,
-full        periodic self-test under traffic and record retries that run        self-test, SECDED, DR5  S pass         S pass    
+full        periodic self-test under traffic and record retries that run        self-test, SECDED, DR5  S pass        S pass
             out (see Random test)
 latency\_   Two target jobs on two rings admitted back to back from idle,       Latency, DR15           not listed    V pass,
-pair        reads of 400 cycles for the first and 100 for the second, write                             S pass    
+pair        reads of 400 cycles for the first and 100 for the second, write                             S pass
             back-pressure: each job at most 3,000 cycles from its last
             snapshot beat to its last record beat (see Latency test)
 latency\_   ``latency_pair`` and two streams from idle with every record write  Latency, use case 1,    not listed    V not run,
@@ -227,7 +227,7 @@ wbp         held 50 cycles on its address or a data beat, and B responses       
             after up to 400 cycles: every job at most 3,000 cycles, one record
             each in ring order (see Latency test)
 format      Inbound flags (codebook loads included), reserved descriptor        Object format, use      V pass,       V pass,
-            bytes, the unused bits of snap_addr_hi and bytes after the payload  case 2, DR2, DR3        S pass         S pass    
+            bytes, the unused bits of snap_addr_hi and bytes after the payload  case 2, DR2, DR3        S pass        S pass
             are ignored, and header bytes changed after the CRC fail it.
             Objects that fail several checks get the first code in the
             specified order, and one with an AXI error on its header beat or
@@ -240,7 +240,7 @@ format      Inbound flags (codebook loads included), reserved descriptor        
             capacity with L at its maximum and the smallest product above it,
             S at V - N + 1 with V above N, descriptors that break two rules
 corner      Runs of 2, 3 and 4 equal codewords inside the codebook and at both  DR6, DR8, edge, use     V pass,       V pass,
-            ends, a run cut to 2 by cw_count, a run on a slope, two equal runs  case 4                  S pass         S pass    
+            ends, a run cut to 2 by cw_count, a run on a slope, two equal runs  case 4                  S pass        S pass
             (lower index wins), a source past the end of the scored range: the
             strongest peak, its offset and edge flag exactly as the model
             gives them. The rank scenes with record data checked for X,
@@ -384,15 +384,15 @@ both builds on the RTL before the fixes of the review.
 Test                Checks                                                          Small         Large
 ==================  ==============================================================  ============  ============
 review_cb_drain     A codebook load started while an engine reset drains (a         V pass,       V pass,
-                    descriptor read held for 3,000 cycles keeps it draining) is     S pass         S pass    
+                    descriptor read held for 3,000 cycles keeps it draining) is     S pass        S pass
                     dropped without reading its object, its bank reads INVALID
                     afterwards, and a job that names the bank gets the
                     bank-invalid code
 review_stray_clear  An R beat and then a B response with nothing outstanding, each  V pass,       V pass,
-                    on the bus in the cycle of the engine clear, raise the stray    S pass         S pass    
+                    on the bus in the cycle of the engine clear, raise the stray    S pass        S pass
                     AXI beat source
 review_crc_clear    A descriptor whose CRC fails on its last beat, with an engine   V pass,       V pass,
-                    reset written as that beat arrives: the fault pair leaves idle  S pass         S pass    
+                    reset written as that beat arrives: the fault pair leaves idle  S pass        S pass
                     within 32 cycles of the beat and the E2E CRC source is set.
                     After the recovery the descriptor is read again and its job
                     gets code 0x11
@@ -413,12 +413,12 @@ and on the small build's netlist, both on ad62098.
 Test                 Checks                                                          Small         Large
 ===================  ==============================================================  ============  ============
 ctrl_regs            Writes with a partial ``pstrb`` to every register group. The    V pass,       V pass,
-                     global, stream and ring registers merge the strobe, and a       S pass         S pass    
+                     global, stream and ring registers merge the strobe, and a       S pass        S pass
                      write with no strobe bit set leaves them as they were. The
                      safety, alive, calibration and self-test registers take the
                      whole word whatever the strobe holds
 ctrl_safety          A disabled source of class 2 sets its ALIVE_STATUS bit and      V pass,       V pass,
-                     poisons the ring that POISON_RINGS names (0x51), but moves      S pass         S pass    
+                     poisons the ring that POISON_RINGS names (0x51), but moves      S pass        S pass
                      neither the fault pair, IRQ_STATUS.error, ``irq_error_o`` nor
                      the safe state. Class 3 acts as class 2. A bit kept set
                      through an engine reset does not enter the safe state again,
@@ -428,7 +428,7 @@ ctrl_safety          A disabled source of class 2 sets its ALIVE_STATUS bit and 
                      alive stall swept across the write. The own alive counter
                      steps throughout
 ctrl_alive           On every source: an expiry WIN_MAX + 1 cycles after the last    V pass,       V pass,
-                     strobe, timed on the fault pair against a stall, also with      S pass         S pass    
+                     strobe, timed on the fault pair against a stall, also with      S pass        S pass
                      WIN_MAX widened during the interval, strobes exactly at
                      WIN_MIN with the count wrapping in steps of 3, an early repeat
                      (stall and early), an early jump, and a first strobe after
@@ -438,7 +438,7 @@ ctrl_alive           On every source: an expiry WIN_MAX + 1 cycles after the las
                      of ``rst_ni``, and an OWN_ALIVE period of 300 that applies at
                      once
 ctrl_timer           With admission off, setting ST_CTRL.ENABLE starts the count,    V pass,       V pass,
-                     and the timer expires every ST_INTERVAL cycles (PENDING after   S pass         S pass    
+                     and the timer expires every ST_INTERVAL cycles (PENDING after   S pass        S pass
                      the first expiry, ST_OVERRUN 1 after the second, each read 10
                      cycles either side). An ST_INTERVAL write restarts the count,
                      clearing ENABLE stops it, and TRIGGER without ENABLE meets the
@@ -447,7 +447,7 @@ ctrl_timer           With admission off, setting ST_CTRL.ENABLE starts the count
                      self-test with no outcome counted, a write clears ST_OVERRUN,
                      and a setup write is taken once nothing is pending
 ctrl_rings           With admission off, no descriptor is read at DESC_PROD 0, one   V pass,       V pass,
-                     at DESC_PROD 1 and two with five published, as                  S pass         S pass    
+                     at DESC_PROD 1 and two with five published, as                  S pass        S pass
                      RING_STATUS[7:4] shows, and five jobs read five descriptors. A
                      ring of two entries crosses the index wrap and a ring of four
                      the counter wrap. Index 0 on a full completion ring of two
@@ -455,7 +455,7 @@ ctrl_rings           With admission off, no descriptor is read at DESC_PROD 0, o
                      consumes. REC_COUNTER and RING_STATUS at the end, and CPL_PROD
                      never passes a record that is not written with OKAY
 ctrl_retry           One write error at RETRY 1 is mended by a second write, and     V pass,       V pass,
-                     the ring runs on. Two errors at RETRY 1, one at RETRY 0 and     S pass         S pass    
+                     the ring runs on. Two errors at RETRY 1, one at RETRY 0 and     S pass        S pass
                      four at RETRY 3 stop the ring: RING_STATUS.STOPPED, the record
                      retries and AXI write sources, CPL_PROD at the failed record,
                      RETRY + 1 writes of it, no later record and no write to the
@@ -468,14 +468,14 @@ ctrl_retry           One write error at RETRY 1 is mended by a second write, and
                      Then ``rst_ni`` with writes open and reads outstanding, and
                      recovery
 ctrl_credit          Snapshot fetch times against the last snapshot beat of earlier  V pass,       V pass,
-                     jobs. At CREDIT 1 a fetch starts only after the last beat of    S pass         S pass    
+                     jobs. At CREDIT 1 a fetch starts only after the last beat of    S pass        S pass
                      the job before, and a fetch delay of 3,000 cycles keeps at
                      least that distance. With CREDIT lowered from its reset value
                      to 1 while jobs are in flight, no fetch that starts 200 cycles
                      after the write overlaps an earlier job. The overlap at the
                      reset credit is printed
 ctrl_engreset        An engine reset with ring 3 stopped by a write error, rings 1   V pass,       V pass,
-                     and 2 done, and a ring 0 job holding bank 1 under 3,000-cycle   S pass         S pass    
+                     and 2 done, and a ring 0 job holding bank 1 under 3,000-cycle   S pass        S pass
                      reads with a load of bank 1 queued behind it. CTRL.ENG_RESET
                      and STATUS.RESET_BUSY while it runs. Afterwards the queued
                      load is dropped without reading its object and bank 1 is
@@ -484,7 +484,7 @@ ctrl_engreset        An engine reset with ring 3 stopped by a write error, rings
                      PROG_ERROR, FAULT_STATUS, ECC_CORR and every other setting are
                      kept
 ctrl_watchdog        At WATCHDOG 600, a job whose descriptor is read at the usual    V pass,       V pass,
-                     latency and whose snapshot read is answered after 30,000        S pass         S pass    
+                     latency and whose snapshot read is answered after 30,000        S pass        S pass
                      cycles raises the stage watchdog source and SAFE_STATUS[1],
                      with the snapshot read issued and still outstanding at the
                      trip. Once cleared, the source does not fire again in the same
@@ -493,9 +493,9 @@ ctrl_watchdog        At WATCHDOG 600, a job whose descriptor is read at the usua
                      descriptor read held, where no snapshot read is issued before
                      the trip
 ctrl_watchdog_write  As ``ctrl_watchdog``, with AWREADY held low so that the job's   V pass,       V pass,
-                     record write waits                                              S pass         S pass    
+                     record write waits                                              S pass        S pass
 ctrl_st_admit        With CREDIT 1, a checked descriptor on every ring and a         V pass,       V pass,
-                     pending self-test, the first snapshot read after CTRL.ENABLE    S pass         S pass    
+                     pending self-test, the first snapshot read after CTRL.ENABLE    S pass        S pass
                      is set is the self-test's (AXI ID 9). With every ring poisoned
                      by an alive stall (POISON_RINGS F) a triggered self-test still
                      runs and is not skipped, while a ring job gets 0x51
@@ -522,7 +522,7 @@ nor the registered watchdog trip that the specification now states.
 Test                Checks                                                          Small         Large
 ==================  ==============================================================  ============  ============
 meet_timer          Writes placed on the expiry cycle of the self-test timer and    V pass,       V pass,
-                    one or two cycles either side: ENABLE cleared, ST_INTERVAL, an  S pass         S pass    
+                    one or two cycles either side: ENABLE cleared, ST_INTERVAL, an  S pass        S pass
                     ST_OVERRUN clear, an ST_SHAPE write, CANCEL and TRIGGER.
                     PENDING, ST_OVERRUN, ST_SHAPE and PROG_ERROR[5] as the table
                     gives them, and the skip code of the admitted self-test (0x35
@@ -538,27 +538,27 @@ meet_timer          Writes placed on the expiry cycle of the self-test timer and
                     one to ST_OVERRUN, and the clear keeps the pending self-test,
                     ST_OVERRUN, ST_INTERVAL and the timer's phase
 meet_rw1c           Clears swept against a new event on the same bit: IRQ_STATUS    V pass,       V pass,
-                    done bit 0 against the completion of a held record write, and   S pass         S pass    
+                    done bit 0 against the completion of a held record write, and   S pass        S pass
                     FAULT_STATUS and ALIVE_STATUS against an alive stall. Every
                     event sets the bit, ``irq_done_o`` falls only when the bit is
                     cleared, and a clear of one register leaves the bit of the
                     other set
 meet_alive          On every source at WIN_MAX 100, a strobe at WIN_MAX passes and  V pass,       V pass,
-                    a repeated count at WIN_MAX + 1 gives the expiry alone. The     S pass         S pass    
+                    a repeated count at WIN_MAX + 1 gives the expiry alone. The     S pass        S pass
                     next strobe arms without a check, and a repeat after it is a
                     stall. FAULT_STATUS holds the stall and expiry sources
 meet_reset_access   A write of RETRY, IRQ_ENABLE or ST_EXP_SIG, and a read of ID,   V pass,       V pass,
-                    started in each of the first five cycles after the release of   S pass         S pass    
+                    started in each of the first five cycles after the release of   S pass        S pass
                     ``rst_ni``. Each completes without ``pslverr``, the written
                     value reads back, and ID reads its reset value
 meet_rr             Four rings of equal priority, each with a checked descriptor,   V pass,       V pass,
-                    released together by CTRL.ENABLE after ring 2 or ring 0 was     S pass         S pass    
+                    released together by CTRL.ENABLE after ring 2 or ring 0 was     S pass        S pass
                     admitted last. Records follow in round-robin order from the
                     ring after it. A RING_CTRL write of PRIORITY 0 to ring 3
                     before admission opens leaves the order, and one of PRIORITY 7
                     to ring 1 puts ring 1 first, followed by rings 2, 3 and 0
 meet_engreset       In the drain of an engine reset, held by a 3,000-cycle read: a  V pass,       V pass,
-                    CB_CMD START of bank 1, which makes the bank INVALID and is     S pass         S pass    
+                    CB_CMD START of bank 1, which makes the bank INVALID and is     S pass        S pass
                     dropped without a read, DESC_CONS, RING_SIZE and REC_COUNTER
                     of a disabled idle ring, which are taken (CPL_PROD follows
                     DESC_CONS), and DESC_CONS of a busy ring, which is refused
@@ -568,58 +568,58 @@ meet_engreset       In the drain of an engine reset, held by a 3,000-cycle read:
                     bank 1 INVALID. Bank 1 is then reloaded and used by one job
                     per ring, with no stray AXI beat source
 meet_engreset_safe  A class-2 alive stall swept across the end of an engine reset   V pass,       V pass,
-                    of an idle engine, from 16 cycles before the first STATUS read  S pass         S pass    
+                    of an idle engine, from 16 cycles before the first STATUS read  S pass        S pass
                     that shows IN_SERVICE to 8 cycles after it. The stall bit is
                     set in every trial, and the safe state remains after the
                     engine reset only for the later stalls
 meet_stop           A RING_CTRL write that sets ENABLE on a ring stopped at RETRY   V pass,       V pass,
-                    0 is refused: ``pslverr``, ENABLE and PRIORITY unchanged,       S pass         S pass    
+                    0 is refused: ``pslverr``, ENABLE and PRIORITY unchanged,       S pass        S pass
                     STOPPED kept, PROG_ERROR[1] and the programming error source.
                     A write that clears ENABLE is taken with its PRIORITY. The
                     DESC_CONS write of the recovery clears STOPPED so that the
                     ring can be enabled, and the engine reset clears it as well
 meet_stop_sweep     A RING_CTRL write of ENABLE with PRIORITY 5 swept across the    V pass,       V pass,
-                    failed record write that stops ring 1 at RETRY 0. The ring      S pass         S pass    
+                    failed record write that stops ring 1 at RETRY 0. The ring      S pass        S pass
                     ends stopped and disabled in every trial. A refused write
                     leaves PRIORITY 0 and sets PROG_ERROR[1], and a taken write
                     sets PRIORITY 5 and leaves PROG_ERROR clear
 meet_ringsize       RING_SIZE of a disabled idle ring is refused with two           V pass,       V pass,
-                    descriptors prefetched (PROG_ERROR[0]) and with a descriptor    S pass         S pass    
+                    descriptors prefetched (PROG_ERROR[0]) and with a descriptor    S pass        S pass
                     read outstanding, and is taken once a DESC_CONS write has
                     dropped them and the dropped read has landed. The recovery's
                     writes made with a descriptor read out, which lands after the
                     RESYNC and before the ring reads the same slot again: no E2E
                     source and a good record
 meet_cal            While a job holds calibration set 0, writes to the undefined    V pass,       V pass,
-                    address above the last coefficient of sets 0 and 1 complete     S pass         S pass    
+                    address above the last coefficient of sets 0 and 1 complete     S pass        S pass
                     with ``pslverr`` and leave PROG_ERROR and the programming
                     error source clear. A write to a coefficient of set 0 is
                     refused with PROG_ERROR[6]
 meet_retry          RETRY lowered from 3 while every write of a record fails: to 1  V pass,       V pass,
-                    after two writes, to 0 after one and to 1 after three. The      S pass         S pass    
+                    after two writes, to 0 after one and to 1 after three. The      S pass        S pass
                     ring stops at the write that was in flight, with the record
                     retries source, and the record is not written again
 meet_skip_limit     The snapshot stream of ring 0 at gap window 4 with CRC          V pass,       V pass,
-                    failures. SKIP_LIMIT lowered to 2 at a skip count of 2 raises   S pass         S pass    
+                    failures. SKIP_LIMIT lowered to 2 at a skip count of 2 raises   S pass        S pass
                     nothing, and the next job commits. Lowered to 2 below a count
                     of 3, the count is kept with no resync source until the next
                     header beat, which caps it and raises the resync source, and
                     that job commits
 meet_watchdog       A read held for 20,000 cycles raises nothing in 3,000 cycles    V pass,       V pass,
-                    at the reset WATCHDOG bound. WATCHDOG lowered to 1,000 must     S pass         S pass    
+                    at the reset WATCHDOG bound. WATCHDOG lowered to 1,000 must     S pass        S pass
                     trip the stage in the cycle of the write's ``pready``, so
                     ``irq_error_o`` rises two cycles after it, as it does after a
                     refused RING_SIZE write. The stage watchdog source and
                     SAFE_STATUS[1] are then set, and once cleared the source does
                     not fire again in the same hang
 meet_st_engreset    ST_EXP_SIG written during an engine reset. With the self-test   V pass,       V pass,
-                    BUSY the write in the drain is refused (PROG_ERROR[5]), the     S pass         S pass    
+                    BUSY the write in the drain is refused (PROG_ERROR[5]), the     S pass        S pass
                     engine reset drops the self-test, and a write after it is
                     taken. With the self-test PENDING and admission off, writes in
                     the drain and after it are refused, the pending self-test is
                     kept, and a write after CANCEL is taken
 meet_admit          A CB_CMD START of bank 1, a calibration write and a             V pass,       V pass,
-                    POISON_RINGS write, each swept across the admission of a ring   S pass         S pass    
+                    POISON_RINGS write, each swept across the admission of a ring   S pass        S pass
                     0 job from 10 cycles before its descriptor lands to 29 cycles
                     after. The job holds the bank or gets 0x41, makes the write
                     refused or not, and is poisoned or not. The three boundaries
@@ -629,25 +629,25 @@ meet_admit          A CB_CMD START of bank 1, a calibration write and a         
                     admitted in the first cycle of the access phase refuses the
                     calibration write
 meet_rank_copy      RANK_FLOOR written to all ones after a ring 0 job is admitted   V pass,       V pass,
-                    and before a ring 1 job is. The first record equals the         S pass         S pass    
+                    and before a ring 1 job is. The first record equals the         S pass        S pass
                     model's with the old floor, and the second has rank 0, no
                     peaks and the low-rank flag
 meet_desc_prod      Two DESC_PROD writes with admission off, the second set up 1    V pass,       V pass,
-                    to 14 cycles after the ``pready`` of the first, which starts a  S pass         S pass    
+                    to 14 cycles after the ``pready`` of the first, which starts a  S pass        S pass
                     prefetch. Exactly two descriptor slots are read, the first at
                     the slot of DESC_CONS, and RING_STATUS shows two prefetched
 meet_resync         RESYNC of the ring 0 snapshot stream swept from 8 cycles        V pass,       V pass,
-                    before to 23 cycles after the arrival of a replayed snapshot    S pass         S pass    
+                    before to 23 cycles after the arrival of a replayed snapshot    S pass        S pass
                     object. When the stream's reference-valid flag shows that the
                     header was checked before the RESYNC the job keeps code 0x22,
                     and otherwise it commits with a good record. The next object
                     passes in both cases
 meet_stream_pair    Two descriptors of ring 0 read back to back, with the second    V pass,       V pass,
-                    header in the cycle after the first object's last beat, as the  S pass         S pass    
+                    header in the cycle after the first object's last beat, as the  S pass        S pass
                     R channel must show: both good, a good one and a replay (0x12
                     for the second), and a CRC failure (0x11) and a good one
 meet_descbase       DESC_BASE_LO and DESC_BASE_HI writes to ring 0 while it is      V pass,       V pass,
-                    enabled and idle, while its descriptor request is accepted      S pass         S pass    
+                    enabled and idle, while its descriptor request is accepted      S pass        S pass
                     from two cycles before to two cycles after the write's
                     ``pready`` (with the ring enabled, or disabled while ARVALID
                     waits), and while it is disabled with a read outstanding. Each
@@ -703,7 +703,7 @@ cycle after the read.
 Test               Checks                                                          Small         Large
 =================  ==============================================================  ============  ============
 safe_entry_write   The safe state entered while a record write is held at each     V pass,       V pass,
-                   step: AW waiting for ``aw_ready``, AW accepted with each W      S pass         S pass    
+                   step: AW waiting for ``aw_ready``, AW accepted with each W      S pass        S pass
                    beat in turn waiting for ``w_ready``, and every beat sent with
                    B held. Descriptors are published in the safe state. After
                    the hold is released the write completes and the record lands,
@@ -711,11 +711,11 @@ safe_entry_write   The safe state entered while a record write is held at each  
                    outstanding and no valid is high. An engine reset leaves the
                    safe state, and the recovery gives one good record per job
 safe_entry_read    As ``safe_entry_write``, with an AR waiting for ``ar_ready``,   V pass,       V pass,
-                   a descriptor read stopped after each of its beats but the       S pass         S pass    
+                   a descriptor read stopped after each of its beats but the       S pass        S pass
                    last, and a snapshot burst stopped after its first beat and
                    after its eighth (or its last but one)
 bus_timeout        BUS_TIMEOUT reads 10000 after reset, takes 2,000 and refuses 0  V pass,       V pass,
-                   with ``pslverr`` and no PROG_ERROR bit. At 2,000 the memory     S pass         S pass    
+                   with ``pslverr`` and no PROG_ERROR bit. At 2,000 the memory     S pass        S pass
                    model holds in turn a descriptor read response while the other
                    rings run, every B response while reads go on, ``ar_ready``,
                    ``aw_ready`` and ``w_ready``. Each time the fault pair leaves
@@ -728,7 +728,7 @@ bus_timeout        BUS_TIMEOUT reads 10000 after reset, takes 2,000 and refuses 
                    ``rst_ni``, reprogramming and recovery give one good record
                    per job with BUS_TIMEOUT back at its reset value
 own_alive_hang     OWN_ALIVE 500 and WATCHDOG 3,000, one descriptor read held and  V pass,       V pass,
-                   nothing else on the bus. The own counter steps every 500        S pass         S pass    
+                   nothing else on the bus. The own counter steps every 500        S pass        S pass
                    cycles until the stage trips (WATCHDOG + 1 cycles after the
                    last handshake) and not from 16 cycles after it. SAFE_STATUS
                    reads 2 and the stage watchdog source is set. Once the read
@@ -736,7 +736,7 @@ own_alive_hang     OWN_ALIVE 500 and WATCHDOG 3,000, one descriptor read held an
                    first R beat with the held value plus one, later steps every
                    500 cycles, SAFE_STATUS[1] clears and the job's record is good
 ecc_drain          A single flip and then a double flip in codeword 1 of bank 0,   V pass,       V pass,
-                   read by a job whose match pass falls in an engine reset held    S pass         S pass    
+                   read by a job whose match pass falls in an engine reset held    S pass        S pass
                    open by a 4,000-cycle descriptor read: ECC_CORR or ECC_UNCORR
                    reads 1, ECC_LAST names the word, the ECC source is set, no
                    record is written in the drain, and the double flip leaves
@@ -1068,7 +1068,7 @@ must outlast the self-test interval of 450,000 cycles.
 builds on the release RTL (781b6f6), with each simulation on one thread and
 the default 2,000 jobs in the measurement tests. All 131 top-level tests
 passed in both runs, 65 of the small build and 66 of the large build, so every
-test that the tables above mark "S pass    " has since passed from X. No
+test that the tables above mark "S pass   " has since passed from X. No
 unknown value reached a control output, an accepted beat or a completed read,
 Test               Small          Large
 =================  =============  =============
