@@ -679,18 +679,20 @@ simulator on the small build and passed: ``smoke``, ``frame``, ``reset``,
 ``ctrl_watchdog`` and ``meet_watchdog``. The other tests have not yet run
 with it.
 
-The tests live in ``dv/tb/hd_tb_tests_release.svh`` and raise the safe state
-with a refused DESC_CONS write while programming errors are at class 2. The
-memory model holds a read response, the write responses, ``ar_ready``,
-``aw_ready`` or ``w_ready`` on request, or stops a read burst after a given
-beat. The results are of seed 1 on the RTL of 58ac3b5, in Verilator (V) and
-in the team simulator from a random start state (S). The coverage build of
-``make test`` did not finish on the loaded machine, so the V results come from
-a Verilator model without coverage, built with the testbench's options and
-compiled at ``-O0``.
+The tests live in ``dv/tb/hd_tb_tests_release.svh``. The memory model holds
+a read response, the write responses, ``ar_ready``, ``aw_ready`` or
+``w_ready`` on request. For the safe-entry tests it also holds one chosen AR,
+AW or W beat for a set number of cycles of its valid, or sends one chosen R
+beat or B that many idle cycles late. The results are of seed 1 on the RTL of
+58ac3b5, in Verilator (V) and in the team simulator from a random start state
+(S). The coverage build of ``make test`` did not finish on the loaded machine,
+so those V results come from a Verilator model without coverage, built with the
+testbench's options and compiled at ``-O0``.
 ``bus_timeout`` and ``own_alive_hang`` fail on that RTL, which has no
 BUS_TIMEOUT register and no source 21, and keeps the own counter held after
 the hung stage moves again (Known issues).
+The results of ``safe_entry_write`` and ``safe_entry_read`` are of seed 1 on
+the RTL of 781b6f6, with V from the coverage build of ``make test``.
 
 The ``ecc_drain`` test assumes that a job already past admission runs on
 through the drain of an engine reset, because the specification stops only
@@ -702,18 +704,35 @@ cycle after the read.
 =================  ==============================================================  ============  ============
 Test               Checks                                                          Small         Large
 =================  ==============================================================  ============  ============
-safe_entry_write   The safe state entered while a record write is held at each     V pass,       V pass,
-                   step: AW waiting for ``aw_ready``, AW accepted with each W      S pass        S pass
-                   beat in turn waiting for ``w_ready``, and every beat sent with
-                   B held. Descriptors are published in the safe state. After
-                   the hold is released the write completes and the record lands,
-                   no descriptor is fetched, and 3,000 cycles later nothing is
-                   outstanding and no valid is high. An engine reset leaves the
-                   safe state, and the recovery gives one good record per job
-safe_entry_read    As ``safe_entry_write``, with an AR waiting for ``ar_ready``,   V pass,       V pass,
-                   a descriptor read stopped after each of its beats but the       S pass        S pass
-                   last, and a snapshot burst stopped after its first beat and
-                   after its eighth (or its last but one)
+safe_entry_write   One job on ring 0 with fixed bus timing (every ready high,      V not run,    V not run,
+                   reads of 200 cycles), its DESC_PROD write set up at a planned   S pass        S pass
+                   edge. A calibration run gives the cycle of every bus event
+                   after that edge. Each later run holds one transfer of the
+                   record write (the AW or one W beat for 4 cycles of valid, or B
+                   for 4 idle cycles after the last W beat) and must repeat every
+                   event that comes before its window. A window runs from the
+                   cycle the held valid rises, or for B the cycle after the last
+                   W beat, to the cycle after its handshake, and there is one run
+                   for each of its cycles (36 small, 24 large). An alive stall at
+                   class 2 is strobed 3 cycles before the cycle chosen as the
+                   first of the safe state, and the fault pair must leave idle in
+                   the cycle after it. From that cycle no ``ar_valid`` or
+                   ``aw_valid`` may rise, and ``r_ready`` and ``b_ready`` must be
+                   high. The held transfer completes on time. The record lands
+                   when its AW rose before the safe state, and otherwise no write
+                   is accepted. In the run whose safe state begins in the cycle
+                   the AW would rise, the AW must not rise, so that run rests on
+                   the timing that the other runs of the window confirm.
+                   Descriptors are published in the safe state and none is
+                   fetched, and 3,000 cycles later nothing is outstanding, no
+                   valid is high and no W burst lacks its AW. An engine reset
+                   leaves the safe state, and the recovery gives one good record
+                   per job
+safe_entry_read    As ``safe_entry_write``, with the windows of the job's reads:   V not run,    V not run,
+                   its descriptor AR held for 4 cycles of valid, and the wait for  S pass        S pass
+                   each descriptor beat after the first and for beats 1 and 8 (or
+                   the last but one) of the first snapshot burst, each beat sent
+                   4 idle cycles late (36 runs small, 24 large)
 bus_timeout        BUS_TIMEOUT reads 10000 after reset, takes 2,000 and refuses 0  V fail,       V fail,
                    with ``pslverr`` and no PROG_ERROR bit. At 2,000 the memory     S fail        S fail
                    model holds in turn a descriptor read response while the other

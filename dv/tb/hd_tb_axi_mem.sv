@@ -111,20 +111,27 @@ module hd_tb_axi_mem #(
   logic [3:0] held_read_id = '0;
   longint unsigned held_read_addr = 0;
 
-  function automatic bit held_read_pending();
-    if (!held_read_active) return 0;
-    foreach (reads[i]) if (reads[i].id == held_read_id && reads[i].addr == held_read_addr) return 1;
-    return 0;
-  endfunction
+  // One transfer held for timed_cycles. AR, AW or W beat timed_beat of the next burst gets its
+  // ready only after that many cycles of valid, and R beat timed_beat of the next read on
+  // timed_id, or the next B, comes that many idle cycles after the beat before it.
+  timed_hold_e timed_channel = TimedNone;
+  int unsigned timed_beat = 0;
+  int unsigned timed_id = 0;
+  int unsigned timed_cycles = 0;
+  int unsigned timed_waited = 0;
+  int unsigned timed_beats_done = 0;
+  bit timed_read_active = 0;
+  longint unsigned timed_read_addr = 0;
 
-  // the held read has sent its beats, or all but its last when it is shorter
-  function automatic bit held_read_stopped();
-    if (!held_read_active) return 0;
-    foreach (reads[i]) begin
-      if (reads[i].id == held_read_id && reads[i].addr == held_read_addr)
-        return reads[i].ready_at == HeldCycle;
-    end
-    return 0;
+  function automatic void arm_timed(timed_hold_e channel, int unsigned beat, int unsigned id,
+                                    int unsigned cycles);
+    timed_channel = channel;
+    timed_beat = beat;
+    timed_id = id;
+    timed_cycles = cycles;
+    timed_waited = 0;
+    timed_beats_done = 0;
+    timed_read_active = 0;
   endfunction
 
   function automatic void release_read();
@@ -448,6 +455,48 @@ module hd_tb_axi_mem #(
         end
       end
       if (hold_b) foreach (responses[i]) responses[i].ready_at = HeldCycle;
+
+      // timed hold
+      case (timed_channel)
+        TimedAr: begin
+          if (req_i.ar_valid && rsp_o.ar_ready) timed_channel = TimedNone;
+          else if (req_i.ar_valid) timed_waited++;
+          if (timed_channel == TimedAr && timed_waited < timed_cycles) rsp_o.ar_ready <= 1'b0;
+        end
+        TimedAw: begin
+          if (req_i.aw_valid && rsp_o.aw_ready) timed_channel = TimedNone;
+          else if (req_i.aw_valid) timed_waited++;
+          if (timed_channel == TimedAw && timed_waited < timed_cycles) rsp_o.aw_ready <= 1'b0;
+        end
+        TimedW: begin
+          if (req_i.w_valid && rsp_o.w_ready) timed_beats_done++;
+          else if (req_i.w_valid && timed_beats_done == timed_beat) timed_waited++;
+          if (timed_beats_done > timed_beat) timed_channel = TimedNone;
+          else if (timed_beats_done == timed_beat && timed_waited < timed_cycles)
+            rsp_o.w_ready <= 1'b0;
+        end
+        TimedR: begin
+          if (!timed_read_active && req_i.ar_valid && rsp_o.ar_ready && req_i.ar.id == timed_id)
+          begin
+            timed_read_active = 1;
+            timed_read_addr   = req_i.ar.addr;
+          end
+          foreach (reads[i]) begin
+            if (timed_read_active && reads[i].id == timed_id && reads[i].addr == timed_read_addr &&
+                reads[i].sent == timed_beat) begin
+              reads[i].ready_at = cycle + timed_cycles + 1;
+              timed_channel = TimedNone;
+            end
+          end
+        end
+        TimedB: begin
+          if (responses.size() > 0) begin
+            responses[responses.size()-1].ready_at = cycle + timed_cycles;
+            timed_channel = TimedNone;
+          end
+        end
+        default: ;
+      endcase
     end
   end
 

@@ -25,6 +25,16 @@ package hd_tb_pkg;
     CorruptReadError
   } corrupt_e;
 
+  // a transfer that the memory model holds for a set number of cycles
+  typedef enum int {
+    TimedNone,
+    TimedAr,
+    TimedR,
+    TimedAw,
+    TimedW,
+    TimedB
+  } timed_hold_e;
+
   // a job for the host to place in its ring
   class hd_submit_request;
     int ring;

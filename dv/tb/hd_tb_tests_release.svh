@@ -78,21 +78,20 @@ task automatic release_quiet(string what);
   `HD_TB_WAIT(bus_quiet(1'b1) && axi_check.open_writes() == 0, 200_000, {what, ": quiet bus"})
 endtask
 
-// safe state entered from a refused write with programming errors at class 2
-localparam logic [31:0] ProgErrorClass2 = 32'h655;
-
-task automatic raise_safe(string what);
-  reg_write(RegFaultClass1, ProgErrorClass2);
-  safe_watch = 1;
-  reg_write(ring_reg(3, OffDescCons), 32'h0, 1'b1);
-  reg_poll(RegSafeStatus, 32'h1, 32'h1, 1000, {what, ": safe state"});
-  if (!axi_check.safe_seen) fail({what, ": fault pair never left idle"});
-endtask
+// Safe state from an alive stall at class 2. The stall is judged in the cycle after its strobe
+// is on the port and raised in the cycle after that, so the safe state begins three cycles
+// after the strobe and the fault pair leaves idle one cycle later.
+localparam int SweepSource = 0;
+localparam logic [7:0] SweepAliveValue = 8'h5A;
+localparam int unsigned StrobeToSafe = 3;
+localparam logic [31:0] FaultClass0Reset = 32'h5545_5555;
+localparam logic [31:0] AliveStallClass2 = 32'h5645_5555;
 
 task automatic leave_safe(string what);
   consumer_run = 0;
   safe_watch   = 0;
-  reg_write(RegFaultClass1, 32'h555);
+  alive_close(SweepSource);
+  reg_write(RegFaultClass0, FaultClass0Reset);
   release_clear();
   reg_write(RegCtrl, 32'h3);
   reg_poll(RegStatus, 32'h6, 32'h0, 200_000, {what, ": engine reset"});
@@ -114,6 +113,8 @@ task automatic check_safe_bus(string what);
          ));
   if (axi_check.open_writes() != 0 || axi_check.w_beats != 0)
     fail($sformatf("%s: W burst left open in the safe state", what));
+  if (axi_check.w_lengths.size() != 0)
+    fail($sformatf("%s: W burst sent without its AW in the safe state", what));
   if (axi_check.reads_outstanding != 0 || axi_check.writes_outstanding != 0) begin
     fail($sformatf(
          "%s: %0d reads and %0d writes left outstanding",
@@ -126,96 +127,355 @@ task automatic check_safe_bus(string what);
     fail($sformatf("%s: request valid after the safe state settled", what));
 endtask
 
-// safe state at each step of a back-pressured record write
-// step 0 holds AW, steps 1 to RecordBeats wait on W beat step - 1, the last step waits for B
-task automatic safe_write_step(int step);
-  string what = $sformatf("safe entry in write step %0d", step);
-  int records_before;
+// cycles of valid without ready, or idle cycles before the beat, of each swept transfer
+localparam int unsigned SweepHold = 4;
 
+// A window opens in the cycle the held transfer's valid rises (AR, AW, W) or in the cycle after
+// the beat before it (R, B), and ends in the cycle after its handshake.
+typedef struct {
+  string name;
+  timed_hold_e channel;
+  int unsigned beat;
+  int unsigned id;
+  string opening;
+  int unsigned delay;
+  string rise;
+  string done;
+} sweep_window_t;
+
+sweep_window_t sweep_windows[$];
+
+function automatic string beat_name(int id, int unsigned beat);
+  return $sformatf("r %0d.%0d", id, beat);
+endfunction
+
+function automatic void add_window(string name, timed_hold_e channel, int unsigned beat,
+                                   int unsigned id, string opening, int unsigned delay, string rise,
+                                   string done);
+  sweep_window_t window;
+  window.name = name;
+  window.channel = channel;
+  window.beat = beat;
+  window.id = id;
+  window.opening = opening;
+  window.delay = delay;
+  window.rise = rise;
+  window.done = done;
+  sweep_windows.push_back(window);
+endfunction
+
+// AR, AW or a W beat, held from its valid
+function automatic void add_valid_window(string name, timed_hold_e channel, int unsigned beat,
+                                         string rise);
+  add_window(name, channel, beat, 0, rise, 0, rise, {rise, " done"});
+endfunction
+
+// an R beat held after the beat before it
+function automatic void add_beat_window(string name, int id, int unsigned beat);
+  add_window(name, TimedR, beat, id, beat_name(id, beat - 1), 1, "", beat_name(id, beat));
+endfunction
+
+// bus events of the measured job by clock edge, each at its first occurrence
+bit sweep_watch = 0;
+longint unsigned sweep_events[string];
+longint unsigned sweep_calibrated[string];
+bit sweep_read_closed[int];
+int unsigned sweep_read_beats[int];
+int unsigned sweep_w_beats = 0;
+bit sweep_w_closed = 0;
+
+// first cycle of the safe state, checked from there on while not zero
+longint unsigned sweep_safe = 0;
+
+function automatic void sweep_note(string name, longint unsigned at);
+  if (!sweep_events.exists(name)) sweep_events[name] = at;
+endfunction
+
+function automatic void sweep_clear();
+  sweep_events.delete();
+  sweep_read_closed.delete();
+  sweep_read_beats.delete();
+  sweep_w_beats  = 0;
+  sweep_w_closed = 0;
+endfunction
+
+always @(posedge clk) begin
+  automatic longint unsigned now = edge_now();
+  if (rst_n && sweep_watch) begin
+    if (axi_check.new_ar) sweep_note($sformatf("ar %0d", axi_req.ar.id), now);
+    if (axi_req.ar_valid && axi_rsp.ar_ready)
+      sweep_note($sformatf("ar %0d done", axi_req.ar.id), now);
+
+    // beats of the first read on each id
+    if (axi_rsp.r_valid && axi_req.r_ready && !sweep_read_closed.exists(int'(axi_rsp.r_id))) begin
+      automatic int id = int'(axi_rsp.r_id);
+      automatic int unsigned beat = sweep_read_beats.exists(id) ? sweep_read_beats[id] : 0;
+      sweep_note(beat_name(id, beat), now);
+      sweep_read_beats[id] = beat + 1;
+      if (axi_rsp.r_last) sweep_read_closed[id] = 1;
+    end
+
+    // the first write
+    if (axi_check.new_aw) sweep_note("aw", now);
+    if (axi_req.aw_valid && axi_rsp.aw_ready) sweep_note("aw done", now);
+    if (axi_req.w_valid && !sweep_w_closed) begin
+      sweep_note($sformatf("w %0d", sweep_w_beats), now);
+      if (axi_rsp.w_ready) begin
+        sweep_note($sformatf("w %0d done", sweep_w_beats), now);
+        sweep_w_beats++;
+        if (axi_req.w_last) begin
+          sweep_note("w last done", now);
+          sweep_w_closed = 1;
+        end
+      end
+    end
+    if (axi_rsp.b_valid && axi_req.b_ready) sweep_note("b done", now);
+  end
+
+  if (rst_n && sweep_safe != 0 && now >= sweep_safe) begin
+    if (axi_check.new_ar)
+      fail($sformatf("ar_valid rose in cycle %0d of the safe state", now - sweep_safe));
+    if (axi_check.new_aw)
+      fail($sformatf("aw_valid rose in cycle %0d of the safe state", now - sweep_safe));
+    if (!axi_req.r_ready || !axi_req.b_ready)
+      fail($sformatf("r_ready or b_ready low in cycle %0d of the safe state", now - sweep_safe));
+  end
+end
+
+function automatic void random_bus_timing();
+  mem.latency_min = 100;
+  mem.latency_max = 400;
+  mem.ar_ready_percent = 90;
+  mem.aw_ready_percent = 70;
+  mem.w_ready_percent = 70;
+  mem.b_delay_max = 20;
+endfunction
+
+// every event the calibration run saw before the window comes at the same cycle
+function automatic void check_calibrated(longint unsigned setup_edge, longint unsigned opening,
+                                         string what);
+  foreach (sweep_calibrated[name]) begin
+    longint unsigned expected = setup_edge + sweep_calibrated[name];
+    if (expected >= opening) continue;
+    if (!sweep_events.exists(name)) begin
+      fail($sformatf("%s: no %s, the calibration run had it in cycle %0d", what, name, expected));
+    end else if (sweep_events[name] != expected) begin
+      fail($sformatf(
+           "%s: %s in cycle %0d, the calibration run had it in cycle %0d",
+           what,
+           name,
+           sweep_events[name],
+           expected
+           ));
+    end
+  end
+endfunction
+
+// the held transfer: valid at the opening when it rose before the safe state, handshake after
+// the hold
+function automatic void check_window(sweep_window_t window, longint unsigned opening,
+                                     longint unsigned safe_first, string what);
+  bit rose = 0;
+  if (window.rise != "" && sweep_events.exists(window.rise))
+    rose = sweep_events[window.rise] < safe_first;
+  if (rose && sweep_events[window.rise] != opening) begin
+    fail($sformatf(
+         "%s: %s in cycle %0d, the window opens in cycle %0d",
+         what,
+         window.rise,
+         sweep_events[window.rise],
+         opening
+         ));
+  end
+
+  // an address that never rose has no handshake, a W beat that rose late has a later one
+  if (window.channel inside {TimedAr, TimedAw} && !rose) return;
+  if (!sweep_events.exists(window.done)) begin
+    fail($sformatf("%s: no %s", what, window.done));
+  end else if ((window.rise == "" || rose) && sweep_events[window.done] != opening + SweepHold) begin
+    fail($sformatf(
+         "%s: %s in cycle %0d, expected %0d",
+         what,
+         window.done,
+         sweep_events[window.done],
+         opening + SweepHold
+         ));
+  end
+endfunction
+
+// One job on ring 0 from an idle engine with fixed bus timing, its DESC_PROD write set up at a
+// planned edge, so that its bus events fall where the calibration run saw them. With a window
+// given, that transfer is held and an alive stall puts the first safe-state cycle on cycle k of
+// the window.
+task automatic sweep_run(hd_scene scene, int window_index, int k);
+  sweep_window_t window;
+  string what = "calibration run";
+  bit calibrate = window_index < 0;
+  longint unsigned planned, setup_edge, opening, safe_first;
+  int unsigned records_before, writes_before;
+  logic [31:0] rdata;
+  bit error;
+  bit aw_before_safe;
+
+  if (!calibrate) begin
+    window = sweep_windows[window_index];
+    what   = $sformatf("safe entry in cycle %0d of %s", k, window.name);
+    if (!sweep_calibrated.exists(window.opening)) begin
+      fail($sformatf("%s: the calibration run had no %s", what, window.opening));
+      return;
+    end
+  end
+
+  // the bus quiet and the host idle
   wait_records(300_000);
   release_quiet(what);
+  consumer_run = 0;
+  repeat (100) @(posedge clk);
+  consume_records();
   release_pair_idle(what);
-  if (step == 0) mem.hold_aw_ready = 1;
-  else if (step <= RecordBeats) mem.w_beat_budget = step - 1;
-  else mem.hold_b = 1;
-  for (int r = 0; r < 4; r++) submit_scene(r);
-
-  if (step == 0) begin
-    `HD_TB_WAIT(axi_req.aw_valid, 200_000, {what, ": AW waiting"})
-  end else if (step <= RecordBeats) begin
-    `HD_TB_WAIT(axi_check.open_writes() > 0 && axi_check.w_beats == step - 1 && axi_req.w_valid,
-                200_000, {what, ": W waiting"})
-  end else begin
-    `HD_TB_WAIT(
-        axi_check.writes_outstanding > 0 && axi_check.open_writes() == 0 && axi_check.w_beats == 0,
-        200_000, {what, ": B waiting"})
+  if (!calibrate) begin
+    alive_open(SweepSource, 1, 0, 32'hFF_FFFF);
+    alive_strobe_once(SweepSource, SweepAliveValue);
+    reg_write(RegFaultClass0, AliveStallClass2);
+    mem.arm_timed(window.channel, window.beat, window.id, SweepHold);
   end
-  repeat (2) @(posedge clk);
+  fixed_bus_timing();
+  sweep_clear();
+  sweep_watch = 1;
   records_before = model.records_checked;
-  raise_safe(what);
+  writes_before = mem.writes_accepted;
+  submit(0, scene_desc(scene), scene, 8'h00, CorruptNone, CorruptNone, -1, -1, 0);
+  @(posedge clk);
+  planned = edge_now() + 16;
+  if (!calibrate) begin
+    opening = planned + sweep_calibrated[window.opening] + window.delay;
+    safe_first = opening + longint'(k);
+    axi_check.pair_fault_cycle = 0;
+    axi_check.pair_watch = 1;
+    safe_watch = 1;
+    sweep_safe = safe_first;
+    if (safe_first < edge_now() + StrobeToSafe + 2)
+      fail({what, ": window too early for the strobe"});
+  end
 
-  mem.hold_aw_ready = 0;
-  mem.w_beat_budget = -1;
-  mem.release_b();
+  // DESC_PROD write and the stall strobe
+  fork
+    begin
+      while (edge_now() + 1 < planned) @(posedge clk);
+      apb_transfer(1'b1, ring_reg(0, OffDescProd), 32'(desc_prod[0]), 4'hF, rdata, error,
+                   setup_edge);
+      if (error) fail({what, ": DESC_PROD write got pslverr"});
+      if (setup_edge != planned) begin
+        fail($sformatf(
+             "%s: DESC_PROD write set up at edge %0d, planned %0d", what, setup_edge, planned));
+      end
+    end
+    begin
+      if (!calibrate) begin
+        while (edge_now() + StrobeToSafe + 1 < safe_first) @(posedge clk);
+        alive_strobe[SweepSource] <= 1'b1;
+        alive_count[SweepSource]  <= SweepAliveValue;
+        @(posedge clk);
+        alive_strobe[SweepSource] <= 1'b0;
+      end
+    end
+  join
+
+  if (calibrate) begin
+    wait_records(300_000);
+    release_quiet(what);
+    foreach (sweep_events[name]) sweep_calibrated[name] = sweep_events[name] - setup_edge;
+    sweep_watch = 0;
+    random_bus_timing();
+    consumer_run = 1;
+    return;
+  end
+
+  // the window has passed, the safe state holds
+  while (edge_now() < opening + SweepHold + 2) @(posedge clk);
+  reg_poll(RegSafeStatus, 32'h1, 32'h1, 1000, {what, ": safe state"});
+  if (axi_check.pair_fault_cycle != safe_first + 1) begin
+    fail($sformatf(
+         "%s: fault pair left idle in cycle %0d, the safe state began in cycle %0d",
+         what,
+         axi_check.pair_fault_cycle,
+         safe_first
+         ));
+  end
+  if (!axi_check.safe_seen) fail({what, ": fault pair never left idle"});
+  random_bus_timing();
+  consumer_run = 1;
+  check_calibrated(setup_edge, opening, what);
+
+  // the write of an AW that rose before the safe state lands, and no other write starts
   check_safe_bus(what);
-  if (step <= RecordBeats && model.records_checked == records_before)
+  check_window(window, opening, safe_first, what);
+  aw_before_safe = sweep_events.exists("aw") && sweep_events["aw"] < safe_first;
+  if (aw_before_safe && model.records_checked == records_before)
     fail($sformatf("%s: the record in flight did not land", what));
+  if (!aw_before_safe && mem.writes_accepted != writes_before)
+    fail($sformatf(
+         "%s: %0d writes accepted in the safe state", what, mem.writes_accepted - writes_before));
+
+  sweep_safe = 0;
+  sweep_watch = 0;
+  axi_check.pair_watch = 0;
   leave_safe(what);
 endtask
 
+function automatic hd_scene sweep_scene();
+  hd_scene scene = take_scene();
+  while (scene.bank != 0) scene = take_scene();
+  return scene;
+endfunction
+
+task automatic sweep_all(hd_scene scene);
+  foreach (sweep_windows[w]) begin
+    for (int k = 0; k <= int'(SweepHold) + 1; k++) sweep_run(scene, w, k);
+  end
+endtask
+
+// safe state at every cycle of the AW, of each W beat and of the wait for B of a record write
 task automatic test_safe_entry_write();
+  hd_scene scene;
   bring_up(1, 4);
   consumer_run = 1;
-  for (int step = 0; step <= RecordBeats + 1; step++) safe_write_step(step);
+  scene = sweep_scene();
+  sweep_run(scene, -1, 0);
+  sweep_windows.delete();
+  add_valid_window("AW", TimedAw, 0, "aw");
+  for (int beat = 0; beat < RecordBeats; beat++)
+    add_valid_window($sformatf("W beat %0d", beat), TimedW, beat, $sformatf("w %0d", beat));
+  add_window("the wait for B", TimedB, 0, 0, "w last done", 1, "", "b done");
+  sweep_all(scene);
   for (int r = 0; r < 4; r++) submit_scene(r);
   wait_records(300_000);
   check_rings_done();
 endtask
 
-// safe state with an AR held, and with an R burst stopped after some beats
-task automatic safe_read_step(int held_id, int beats_sent);
-  string what = beats_sent < 0 ? "safe entry with AR held" : $sformatf(
-      "safe entry after %0d beats of a read on id %0d", beats_sent, held_id
-  );
-
-  wait_records(300_000);
-  release_quiet(what);
-  release_pair_idle(what);
-  if (beats_sent < 0) begin
-    mem.hold_ar_ready = 1;
-  end else begin
-    mem.hold_read_id = held_id;
-    mem.hold_read_after = beats_sent;
-    mem.hold_read_arm = 1;
-  end
-  submit_scene(0);
-  for (int r = 1; r < 4; r++) submit_scene(r);
-
-  if (beats_sent < 0) begin
-    `HD_TB_WAIT(axi_req.ar_valid, 200_000, {what, ": AR waiting"})
-  end else begin
-    `HD_TB_WAIT(mem.held_read_stopped(), 200_000, {what, ": burst stopped"})
-  end
-  repeat (2) @(posedge clk);
-  raise_safe(what);
-  if (beats_sent >= 0 && !mem.held_read_pending())
-    fail({what, ": the stopped read ended before the safe state"});
-
-  mem.hold_ar_ready = 0;
-  mem.release_read();
-  check_safe_bus(what);
-  leave_safe(what);
-endtask
-
+// safe state at every cycle of a descriptor AR, of the wait for each descriptor beat after the
+// first, and of the wait for two beats of the first snapshot burst
 task automatic test_safe_entry_read();
-  int snapshot_beats;
+  hd_scene scene;
+  int desc_id = int'(StreamDesc0);
+  int snap_id = int'(StreamSnap0);
+  int snap_beats = 0;
+  int middle;
   bring_up(1, 4);
   consumer_run = 1;
-  safe_read_step(0, -1);
-  for (int beats = 1; beats < RecordBeats; beats++) safe_read_step(int'(StreamDesc0), beats);
-  snapshot_beats = AxiMaxBurstBeats / 2;
-  safe_read_step(int'(StreamSnap0), 1);
-  safe_read_step(int'(StreamSnap0), snapshot_beats);
+  scene = sweep_scene();
+  sweep_run(scene, -1, 0);
+  while (sweep_calibrated.exists(beat_name(snap_id, snap_beats))) snap_beats++;
+  if (snap_beats < 3) fail($sformatf("first snapshot burst of %0d beats", snap_beats));
+  middle = int'(AxiMaxBurstBeats) / 2;
+  if (middle > snap_beats - 1) middle = snap_beats - 1;
+  sweep_windows.delete();
+  add_valid_window("the descriptor AR", TimedAr, 0, $sformatf("ar %0d", desc_id));
+  for (int beat = 1; beat < RecordBeats; beat++)
+    add_beat_window($sformatf("descriptor beat %0d", beat), desc_id, beat);
+  add_beat_window("snapshot beat 1", snap_id, 1);
+  add_beat_window($sformatf("snapshot beat %0d", middle), snap_id, middle);
+  sweep_all(scene);
   for (int r = 0; r < 4; r++) submit_scene(r);
   wait_records(300_000);
   check_rings_done();
