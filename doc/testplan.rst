@@ -704,7 +704,7 @@ cycle after the read.
 =================  ==============================================================  ============  ============
 Test               Checks                                                          Small         Large
 =================  ==============================================================  ============  ============
-safe_entry_write   One job on ring 0 with fixed bus timing (every ready high,      V not run,    V not run,
+safe_entry_write   One job on ring 0 with fixed bus timing (every ready high,      V pass,       V not run,
                    reads of 200 cycles), its DESC_PROD write set up at a planned   S pass        S pass
                    edge. A calibration run gives the cycle of every bus event
                    after that edge. Each later run holds one transfer of the
@@ -728,7 +728,7 @@ safe_entry_write   One job on ring 0 with fixed bus timing (every ready high,   
                    valid is high and no W burst lacks its AW. An engine reset
                    leaves the safe state, and the recovery gives one good record
                    per job
-safe_entry_read    As ``safe_entry_write``, with the windows of the job's reads:   V not run,    V not run,
+safe_entry_read    As ``safe_entry_write``, with the windows of the job's reads:   V pass,       V not run,
                    its descriptor AR held for 4 cycles of valid, and the wait for  S pass        S pass
                    each descriptor beat after the first and for beats 1 and 8 (or
                    the last but one) of the first snapshot burst, each beat sent
