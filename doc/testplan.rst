@@ -370,7 +370,11 @@ These tests come from a review of the places where units meet at the top
 level, and live in ``dv/tb/hd_tb_tests_review.svh``. The V results are of seed
 1 on the RTL of fc8a87a. The S results of ``review_cb_drain`` and
 ``review_crc_clear`` on the small build are of the same RTL, and the others of
-the RTL before its fixes.
+the RTL before its fixes. ``review_safe_accept`` ran in the team simulator at
+seed 1 on the RTL of 781b6f6, also four-state from X. On a copy whose AXI
+read or write engine issues in the cycle of the enter condition, it fails,
+while ``safe_entry_read`` and ``safe_entry_write`` pass, because their bus is
+quiet apart from the held transfer.
 
 ==================  ==============================================================  ============  ============
 Test                Checks                                                          Small         Large
@@ -388,6 +392,13 @@ review_crc_clear    A descriptor whose CRC fails on its last beat, with an engin
                     within 32 cycles of the beat and the E2E CRC source is set.
                     After the recovery the descriptor is read again and its job
                     gets code 0x11
+review_safe_accept  The safe state requested while an AR, and then an AW, waits     S pass        S pass
+                    for ready with more requests queued behind it, and ready
+                    returned at eight delays that step the handshake across the
+                    cycle before the safe state, the one in which it must issue
+                    nothing more. The sweep must meet that cycle once. No
+                    ``ar_valid`` or ``aw_valid`` rises in the safe state, and
+                    the checks of ``safe_entry_read`` follow each step
 ==================  ==============================================================  ============  ============
 
 Control-plane tests

@@ -119,8 +119,108 @@ task automatic test_review_crc_clear();
   check_rings_done();
 endtask
 
-string review_test_names[$] = '{"review_cb_drain", "review_stray_clear", "review_crc_clear"};
+// the first AR or AW handshake and the first fault cycle of the pair, on one cycle count
+longint unsigned review_cycle = 0;
+bit review_watch = 0;
+bit review_on_write = 0;
+longint unsigned review_accept_cycle = 0;
+longint unsigned review_pair_cycle = 0;
+
+always @(posedge clk) begin
+  if (review_watch) begin
+    if (review_accept_cycle == 0 &&
+        (review_on_write ? axi_req.aw_valid && axi_rsp.aw_ready :
+                           axi_req.ar_valid && axi_rsp.ar_ready))
+      review_accept_cycle = review_cycle;
+    if (review_pair_cycle == 0 && fault_pair == FaultPairFault) review_pair_cycle = review_cycle;
+  end
+  review_cycle++;
+end
+
+// An AR or AW is held with more requests queued behind it, and ready returns a given number of
+// cycles after the safe state is requested. The offset is the cycle of the handshake less the
+// cycle of the enter condition, two cycles before the pair leaves idle.
+task automatic safe_accept_trial(bit on_write, int delay, output int offset);
+  string what = $sformatf(
+      "safe state with %s released after %0d cycles", on_write ? "aw_ready" : "ar_ready", delay
+  );
+  wait_records(300_000);
+  release_quiet(what);
+  release_pair_idle(what);
+  consumer_run = 0;
+  if (on_write) begin
+    mem.aw_ready_percent = 100;
+    mem.hold_aw_ready = 1;
+  end else begin
+    mem.ar_ready_percent = 100;
+    mem.hold_ar_ready = 1;
+  end
+  for (int r = 0; r < 4; r++) submit_scene(r);
+  for (int waited = 0; !(on_write ? axi_req.aw_valid : axi_req.ar_valid); waited++) begin
+    @(posedge clk);
+    if (waited > 200_000) begin
+      fail({what, ": no request waiting"});
+      break;
+    end
+  end
+  // the records of the other rings queue behind a held AW
+  repeat (on_write ? 3000 : 20) @(posedge clk);
+
+  review_on_write = on_write;
+  review_accept_cycle = 0;
+  review_pair_cycle = 0;
+  review_watch = 1;
+  fork
+    raise_safe(what);
+    begin
+      repeat (delay) @(posedge clk);
+      mem.hold_ar_ready = 0;
+      mem.hold_aw_ready = 0;
+    end
+  join
+  repeat (8) @(posedge clk);
+  review_watch = 0;
+  offset = int'(review_accept_cycle) - int'(review_pair_cycle) + 2;
+  if (review_accept_cycle == 0 || review_pair_cycle == 0) begin
+    fail({what, ": no handshake or no fault on the pair"});
+    offset = -1000;
+  end
+  $display("%s: handshake %0d cycles after the enter cycle", what, offset);
+  mem.ar_ready_percent = 90;
+  mem.aw_ready_percent = 70;
+  check_safe_bus(what);
+  leave_safe(what);
+endtask
+
+// the trial at delay 0 places the handshake, and the sweep steps it across the enter cycle
+task automatic safe_accept_sweep(bit on_write);
+  int offset;
+  int first;
+  bit met = 0;
+  safe_accept_trial(on_write, 0, first);
+  for (int step = -3; step <= 4; step++) begin
+    if (step - first < 0) continue;
+    safe_accept_trial(on_write, step - first, offset);
+    if (offset == 0) met = 1;
+  end
+  if (!met) fail($sformatf("%s never accepted in the enter cycle", on_write ? "AW" : "AR"));
+endtask
+
+task automatic test_review_safe_accept();
+  bring_up(1, 4);
+  consumer_run = 1;
+  safe_accept_sweep(1'b0);
+  safe_accept_sweep(1'b1);
+  for (int r = 0; r < 4; r++) submit_scene(r);
+  wait_records(300_000);
+  check_rings_done();
+endtask
+
+string review_test_names[$] = '{
+    "review_cb_drain", "review_stray_clear", "review_crc_clear", "review_safe_accept"
+};
 
 `HD_TB_TEST(review_cb_drain)
 `HD_TB_TEST(review_stray_clear)
 `HD_TB_TEST(review_crc_clear)
+`HD_TB_TEST(review_safe_accept)
