@@ -374,7 +374,9 @@ the RTL before its fixes. ``review_safe_accept`` ran in the team simulator at
 seed 1 on the RTL of 781b6f6, also four-state from X. On a copy whose AXI
 read or write engine issues in the cycle of the enter condition, it fails,
 while ``safe_entry_read`` and ``safe_entry_write`` pass, because their bus is
-quiet apart from the held transfer.
+quiet apart from the held transfer. ``review_bus_bound`` ran the same way and
+fails on a copy whose timeout compare fires at the bound itself, which
+``bus_timeout`` passes.
 
 ==================  ==============================================================  ============  ============
 Test                Checks                                                          Small         Large
@@ -399,6 +401,13 @@ review_safe_accept  The safe state requested while an AR, and then an AW, waits 
                     nothing more. The sweep must meet that cycle once. No
                     ``ar_valid`` or ``aw_valid`` rises in the safe state, and
                     the checks of ``safe_entry_read`` follow each step
+review_bus_bound    A lone descriptor read with a fixed 1,000-cycle latency, and    S pass        S pass
+                    a lone record write whose B is released 1,000 cycles after its
+                    AW rises, each timed once at the reset BUS_TIMEOUT from the
+                    first cycle of the valid (cycle 1) to the last R beat or the B
+                    response. Run again at BUS_TIMEOUT equal to that length the
+                    source does not fire, and at one less it fires. The length
+                    must repeat in every run
 ==================  ==============================================================  ============  ============
 
 Control-plane tests

@@ -216,11 +216,108 @@ task automatic test_review_safe_accept();
   check_rings_done();
 endtask
 
+// first valid and last handshake of a lone read or write, on the cycle count above
+bit bound_watch = 0;
+bit bound_on_write = 0;
+longint unsigned bound_first = 0;
+longint unsigned bound_last = 0;
+
+always @(posedge clk) begin
+  if (bound_watch) begin
+    if (bound_first == 0 && (bound_on_write ? axi_req.aw_valid : axi_req.ar_valid))
+      bound_first = review_cycle;
+    if (bound_on_write ? axi_rsp.b_valid && axi_req.b_ready :
+                         axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r_last)
+      bound_last = review_cycle;
+  end
+end
+
+// A descriptor read with a fixed latency, or a record write whose B is released a fixed time
+// after its AW rises, with nothing else on the bus. Its length counts the first cycle of the
+// valid as 1 and ends with the cycle of its last R beat or its B response.
+task automatic bound_trial(bit on_write, int ring, logic [31:0] bound, output int length);
+  string what = $sformatf("%s at BUS_TIMEOUT %0d", on_write ? "write" : "read", bound);
+  wait_records(300_000);
+  while (!bus_quiet(1'b1)) @(posedge clk);
+  // clear_faults leaves source 21 set
+  reg_write(RegFaultStatus, 32'h3F_FFFF);
+  wait_pair_idle();
+  reg_write(RegBusTimeout, bound);
+  bound_on_write = on_write;
+  bound_first = 0;
+  bound_last = 0;
+  bound_watch = 1;
+  if (on_write) begin
+    reg_write(RegCtrl, 32'h1);
+    mem.hold_b = 1;
+    submit_scene(ring);
+    while (bound_first == 0) @(posedge clk);
+    repeat (1000) @(posedge clk);
+    mem.release_b();
+  end else begin
+    reg_write(RegCtrl, 32'h0);
+    mem.set_read_latency(desc_base(ring) + 64 * longint'(desc_prod[ring] % 16), 64, 1000);
+    submit_scene(ring);
+  end
+  while (bound_last == 0) @(posedge clk);
+  repeat (20) @(posedge clk);
+  bound_watch = 0;
+  length = int'(bound_last - bound_first) + 1;
+  $display("%s: %0d cycles", what, length);
+  mem.clear_read_latency();
+  reg_write(RegCtrl, 32'h1);
+endtask
+
+task automatic bound_case(bit on_write);
+  int length;
+  int again;
+  logic [31:0] status;
+  bound_trial(on_write, 0, 32'h1_0000, length);
+  reg_read(RegFaultStatus, status);
+  if (status[FsBusTimeout]) fail("bus timeout at the reset bound");
+
+  // the last handshake in cycle BUS_TIMEOUT does not fire
+  bound_trial(on_write, 1, 32'(length), again);
+  if (again != length) fail($sformatf("length %0d, first measured %0d", again, length));
+  reg_read(RegFaultStatus, status);
+  if (status[FsBusTimeout]) fail($sformatf("bus timeout with the last handshake in cycle %0d", again));
+
+  // still open in cycle BUS_TIMEOUT + 1 fires
+  bound_trial(on_write, 2, 32'(length - 1), again);
+  if (again != length) fail($sformatf("length %0d, first measured %0d", again, length));
+  reg_read(RegFaultStatus, status);
+  if (!status[FsBusTimeout]) fail($sformatf("no bus timeout at BUS_TIMEOUT %0d", length - 1));
+  reg_write(RegBusTimeout, 32'h1_0000);
+  reg_write(RegFaultStatus, 32'h3F_FFFF);
+endtask
+
+task automatic test_review_bus_bound();
+  bring_up(1, 4);
+  consumer_run = 1;
+  mem.ar_ready_percent = 100;
+  mem.aw_ready_percent = 100;
+  mem.w_ready_percent = 100;
+  bound_case(1'b0);
+  bound_case(1'b1);
+  mem.ar_ready_percent = 90;
+  mem.aw_ready_percent = 70;
+  mem.w_ready_percent = 70;
+  wait_pair_idle();
+  for (int r = 0; r < 4; r++) submit_scene(r);
+  wait_records(300_000);
+  check_rings_done();
+endtask
+
 string review_test_names[$] = '{
-    "review_cb_drain", "review_stray_clear", "review_crc_clear", "review_safe_accept"
+    "review_cb_drain",
+    "review_stray_clear",
+    "review_crc_clear",
+    "review_safe_accept",
+    "review_bus_bound"
 };
 
 `HD_TB_TEST(review_cb_drain)
 `HD_TB_TEST(review_stray_clear)
 `HD_TB_TEST(review_crc_clear)
 `HD_TB_TEST(review_safe_accept)
+`HD_TB_TEST(review_bus_bound)
