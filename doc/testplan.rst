@@ -370,13 +370,16 @@ These tests come from a review of the places where units meet at the top
 level, and live in ``dv/tb/hd_tb_tests_review.svh``. The V results are of seed
 1 on the RTL of fc8a87a. The S results of ``review_cb_drain`` and
 ``review_crc_clear`` on the small build are of the same RTL, and the others of
-the RTL before its fixes. ``review_safe_accept`` ran in the team simulator at
-seed 1 on the RTL of 781b6f6, also four-state from X. On a copy whose AXI
-read or write engine issues in the cycle of the enter condition, it fails,
-while ``safe_entry_read`` and ``safe_entry_write`` pass, because their bus is
-quiet apart from the held transfer. ``review_bus_bound`` ran the same way and
-fails on a copy whose timeout compare fires at the bound itself, which
-``bus_timeout`` passes.
+the RTL before its fixes. ``review_safe_accept``, ``review_bus_bound`` and
+``review_desc_drop`` ran at seed 1 on the RTL of 781b6f6, in the team
+simulator also four-state from X. The first two also passed in Verilator on
+the small build (``make test/NAME-small``), and the large build was not run
+there. On a copy whose AXI read or write engine issues in the cycle of the
+enter condition, ``review_safe_accept`` fails, while ``safe_entry_read`` and
+``safe_entry_write`` pass, because their bus is quiet apart from the held
+transfer. ``review_bus_bound`` fails on a copy whose timeout compare fires at
+the bound itself, which ``bus_timeout`` passes. ``review_desc_drop`` fails on
+a copy whose ring marks a dropped read one cycle early.
 
 ==================  ==============================================================  ============  ============
 Test                Checks                                                          Small         Large
@@ -394,20 +397,31 @@ review_crc_clear    A descriptor whose CRC fails on its last beat, with an engin
                     within 32 cycles of the beat and the E2E CRC source is set.
                     After the recovery the descriptor is read again and its job
                     gets code 0x11
-review_safe_accept  The safe state requested while an AR, and then an AW, waits     S pass        S pass
-                    for ready with more requests queued behind it, and ready
+review_safe_accept  The safe state requested while an AR, and then an AW, waits     V pass,       S pass
+                    for ready with more requests queued behind it, and ready        S pass
                     returned at eight delays that step the handshake across the
                     cycle before the safe state, the one in which it must issue
                     nothing more. The sweep must meet that cycle once. No
                     ``ar_valid`` or ``aw_valid`` rises in the safe state, and
                     the checks of ``safe_entry_read`` follow each step
-review_bus_bound    A lone descriptor read with a fixed 1,000-cycle latency, and    S pass        S pass
-                    a lone record write whose B is released 1,000 cycles after its
+review_bus_bound    A lone descriptor read with a fixed 1,000-cycle latency, and    V pass,       S pass
+                    a lone record write whose B is released 1,000 cycles after its  S pass
                     AW rises, each timed once at the reset BUS_TIMEOUT from the
                     first cycle of the valid (cycle 1) to the last R beat or the B
                     response. Run again at BUS_TIMEOUT equal to that length the
                     source does not fire, and at one less it fires. The length
                     must repeat in every run
+review_desc_drop    A descriptor read of ring 0 dropped by a DESC_CONS write of     S pass        S pass
+                    the same index, with every beat after the write or with only
+                    its header before it. SLVERR on a dropped beat raises the AXI
+                    read error source alone, a header with a wrong data ID checked
+                    before the write raises the data ID source, and a CRC fault in
+                    the dropped beats raises nothing. The stream status is
+                    unchanged and the ring reads the descriptor again. Then the
+                    write is swept across a header beat with a wrong data ID
+                    under a fixed latency. A pready two or more cycles after the
+                    header beat leaves the source raised, one cycle or less leaves
+                    it clear, and the sweep must meet both distances
 ==================  ==============================================================  ============  ============
 
 Control-plane tests

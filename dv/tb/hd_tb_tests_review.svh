@@ -280,7 +280,9 @@ task automatic bound_case(bit on_write);
   bound_trial(on_write, 1, 32'(length), again);
   if (again != length) fail($sformatf("length %0d, first measured %0d", again, length));
   reg_read(RegFaultStatus, status);
-  if (status[FsBusTimeout]) fail($sformatf("bus timeout with the last handshake in cycle %0d", again));
+  if (status[FsBusTimeout]) begin
+    fail($sformatf("bus timeout with the last handshake in cycle %0d", again));
+  end
 
   // still open in cycle BUS_TIMEOUT + 1 fires
   bound_trial(on_write, 2, 32'(length - 1), again);
@@ -308,12 +310,154 @@ task automatic test_review_bus_bound();
   check_rings_done();
 endtask
 
+// A descriptor read of ring 0 is dropped by a DESC_CONS write of the same index, either with
+// every beat after the write or with its header checked before it. Only the sources in expected
+// may rise, the stream table stays as it was, and the ring then reads the descriptor again.
+task automatic desc_drop_trial(bit header_first, corrupt_e kind, logic [7:0] fault,
+                               logic [31:0] expected);
+  string what = $sformatf(
+      "descriptor read dropped %s, %s", header_first ? "after its header" : "whole", kind.name()
+  );
+  logic [31:0] stream_before;
+  logic [31:0] data;
+  hd_scene scene;
+  wait_records(300_000);
+  while (!bus_quiet(1'b1)) @(posedge clk);
+  reg_write(RegFaultStatus, 32'h3F_FFFF);
+  wait_pair_idle();
+  reg_read(stream_reg(StreamDesc0, OffStreamStatus), stream_before);
+  reg_write(RegCtrl, 32'h0);
+  if (header_first) begin
+    mem.hold_read_id = int'(StreamDesc0);
+    mem.hold_read_after = 1;
+    mem.hold_read_arm = 1;
+  end else begin
+    mem.set_read_latency(desc_base(0) + 64 * longint'(desc_prod[0] % 16), 64, 2000);
+  end
+  scene = take_scene();
+  submit(0, scene_desc(scene), scene, fault, kind);
+  if (header_first) begin
+    while (!mem.held_read_stopped()) @(posedge clk);
+    // the header's faults are raised 6 cycles after its beat
+    repeat (30) @(posedge clk);
+  end else begin
+    while (mem.reads_outstanding == 0) @(posedge clk);
+  end
+
+  reg_write(ring_reg(0, OffRingCtrl), 32'h0);
+  reg_read(ring_reg(0, OffDescCons), data);
+  reg_write(ring_reg(0, OffDescCons), data);
+  mem.release_read();
+  while (mem.reads_outstanding > 0) @(posedge clk);
+  repeat (50) @(posedge clk);
+  mem.clear_read_latency();
+  reg_check(RegFaultStatus, expected, 32'h3F_FFFF, {what, ": FAULT_STATUS"});
+  reg_check(stream_reg(StreamDesc0, OffStreamStatus), stream_before, '1, {
+            what, ": stream status"});
+  reg_check(ring_reg(0, OffRingStatus), 32'h04, 32'hF5, {what, ": ring status"});
+
+  reg_write(RegFaultStatus, 32'h3F_FFFF);
+  reg_write(ring_reg(0, OffRingCtrl), 32'h1);
+  reg_write(RegCtrl, 32'h1);
+endtask
+
+// first R beat of a watched read and the pready of a DESC_CONS write of ring 0, on one count
+bit cons_watch = 0;
+longint unsigned cons_beat_cycle = 0;
+longint unsigned cons_pready_cycle = 0;
+
+always @(posedge clk) begin
+  if (cons_watch) begin
+    if (cons_beat_cycle == 0 && axi_rsp.r_valid && axi_req.r_ready &&
+        axi_rsp.r_id == 4'(StreamDesc0))
+      cons_beat_cycle = review_cycle;
+    if (cons_pready_cycle == 0 && apb_req.psel && apb_req.penable && apb_req.pwrite &&
+        apb_req.paddr == ring_reg(0, OffDescCons) && apb_rsp.pready)
+      cons_pready_cycle = review_cycle;
+  end
+end
+
+// A descriptor with a wrong data ID, read with a fixed latency, and a DESC_CONS write whose
+// pready falls a swept distance after its header beat. A header taken two or more cycles
+// before the pready raises the data ID source, a later one raises nothing.
+task automatic cons_boundary_trial(int delay, output int distance);
+  string what;
+  logic [31:0] data;
+  bit checked;
+  hd_scene scene;
+  wait_records(300_000);
+  while (!bus_quiet(1'b1)) @(posedge clk);
+  reg_write(RegFaultStatus, 32'h3F_FFFF);
+  wait_pair_idle();
+  consumer_run = 0;
+  reg_write(RegCtrl, 32'h0);
+  mem.ar_ready_percent = 100;
+  mem.set_read_latency(desc_base(0) + 64 * longint'(desc_prod[0] % 16), 64, 300);
+  cons_beat_cycle = 0;
+  cons_pready_cycle = 0;
+  cons_watch = 1;
+  scene = take_scene();
+  submit(0, scene_desc(scene), scene, 8'h13, CorruptId);
+  while (mem.reads_outstanding == 0) @(posedge clk);
+  reg_write(ring_reg(0, OffRingCtrl), 32'h0);
+  repeat (delay) @(posedge clk);
+  reg_read(ring_reg(0, OffDescCons), data);
+  reg_write(ring_reg(0, OffDescCons), data);
+  while (mem.reads_outstanding > 0) @(posedge clk);
+  repeat (50) @(posedge clk);
+  cons_watch = 0;
+  mem.clear_read_latency();
+  mem.ar_ready_percent = 90;
+  distance = int'(cons_pready_cycle) - int'(cons_beat_cycle);
+  what = $sformatf("DESC_CONS pready %0d cycles after the header beat", distance);
+  reg_read(RegFaultStatus, data);
+  checked = data[FsE2eId];
+  $display("%s: data ID source %0d", what, checked);
+  if (checked != (distance >= 2)) fail({what, ": header checked against the rule"});
+  if ((data & ~32'(1 << FsE2eId) & 32'h3F) != 0) fail({what, ": another E2E or AXI source"});
+  reg_write(RegFaultStatus, 32'h3F_FFFF);
+  reg_write(ring_reg(0, OffRingCtrl), 32'h1);
+  reg_write(RegCtrl, 32'h1);
+  consumer_run = 1;
+endtask
+
+task automatic cons_boundary_sweep();
+  int distance;
+  int first;
+  bit met[2] = '{0, 0};
+  cons_boundary_trial(0, first);
+  for (int step = -3; step <= 3; step++) begin
+    if (step - first + 1 < 0) continue;
+    cons_boundary_trial(step - first + 1, distance);
+    if (distance == 1) met[0] = 1;
+    if (distance == 2) met[1] = 1;
+  end
+  if (!met[0] || !met[1]) fail("DESC_CONS sweep missed the boundary of the header check");
+endtask
+
+task automatic test_review_desc_drop();
+  bring_up(1, 4);
+  consumer_run = 1;
+  for (int r = 0; r < 4; r++) submit_scene(r);
+  // the error beat is dropped, so the read of the recovery is clean and its job runs
+  desc_drop_trial(1'b0, CorruptReadError, 8'h00, 32'(1 << FsAxiRead));
+  desc_drop_trial(1'b1, CorruptReadError, 8'h00, 32'(1 << FsAxiRead));
+  desc_drop_trial(1'b1, CorruptId, 8'h13, 32'(1 << FsE2eId));
+  desc_drop_trial(1'b1, CorruptCrc, 8'h11, 32'h0);
+  desc_drop_trial(1'b0, CorruptNone, 8'h00, 32'h0);
+  cons_boundary_sweep();
+  for (int r = 0; r < 4; r++) submit_scene(r);
+  wait_records(300_000);
+  check_rings_done();
+endtask
+
 string review_test_names[$] = '{
     "review_cb_drain",
     "review_stray_clear",
     "review_crc_clear",
     "review_safe_accept",
-    "review_bus_bound"
+    "review_bus_bound",
+    "review_desc_drop"
 };
 
 `HD_TB_TEST(review_cb_drain)
@@ -321,3 +465,4 @@ string review_test_names[$] = '{
 `HD_TB_TEST(review_crc_clear)
 `HD_TB_TEST(review_safe_accept)
 `HD_TB_TEST(review_bus_bound)
+`HD_TB_TEST(review_desc_drop)
