@@ -703,7 +703,11 @@ outstanding. The safe state is visible at the ports only through the fault
 pair, so the checker takes it to begin in the cycle before the pair first
 leaves idle after the test raised a class-2 source. The specification enters
 the safe state in the cycle after the event and moves the pair two cycles
-after it. The watch ends when the test writes CTRL.ENG_RESET or asserts
+after it. When the class of a status bit that is already set is raised to 2,
+the safe state and the pair begin in the same cycle, so the checker would
+start one cycle early and could report an address that rose legally in the
+cycle of the enter condition. No test enters the safe state that way. The
+watch ends when the test writes CTRL.ENG_RESET or asserts
 ``rst_ni``. The checker was seen to fail on a trial run in which the
 source was left at class 1, so that the engine kept fetching while watched.
 With the checker in place, these existing tests were run once in the team
