@@ -102,9 +102,11 @@ module tb_age;
     end
   endfunction
 
-  // stamp counter, started close to its wrap
+  // stamp counter, started close to its wrap, and moved on by skip to reach later wraps
 
-  assign now = BusTimeoutW'(StampBase + cycle);
+  longint skip = 0;
+
+  assign now = BusTimeoutW'(StampBase + cycle + skip);
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -201,6 +203,64 @@ module tb_age;
         end
       end
       if (!clear) model_step(cycle);
+    end
+
+    // An entry ages across four wraps behind an older one that has fired, and then becomes the
+    // oldest with its stamp value just passed. Its wrap count must hold at its limit, or the age
+    // would read as 50 cycles.
+    begin
+      int unsigned pulses;
+      longint younger_stamp;
+      @(negedge clk);
+      start = 1'b0;
+      end_valid = 1'b0;
+      clear = 1'b1;
+      bound = BusTimeoutW'(100);
+      @(negedge clk);
+      clear = 1'b0;
+      start = 1'b1;
+      start_idx = IdxW'(3);
+      @(negedge clk);
+      start_idx = IdxW'(5);
+      younger_stamp = longint'(now);
+      @(negedge clk);
+      start = 1'b0;
+      pulses = 0;
+      repeat (200) begin
+        if (timeout) pulses++;
+        @(negedge clk);
+      end
+      if (pulses != 1) fail($sformatf("older entry: %0d timeouts, expected 1", pulses));
+
+      pulses = 0;
+      for (int w = 0; w < 4; w++) begin
+        skip += StampRange - 64'd10 - longint'(now);
+        repeat (20) begin
+          @(negedge clk);
+          if (timeout) pulses++;
+        end
+      end
+      if (younger_stamp + 50 >= longint'(now)) skip += younger_stamp + 50 - longint'(now);
+      repeat (20) begin
+        @(negedge clk);
+        if (timeout) pulses++;
+      end
+      if (pulses != 0) fail($sformatf("%0d timeouts across four wraps", pulses));
+
+      end_valid = 1'b1;
+      end_idx = IdxW'(3);
+      @(negedge clk);
+      end_valid = 1'b0;
+      repeat (20) begin
+        if (timeout) pulses++;
+        @(negedge clk);
+      end
+      if (pulses != 1) fail($sformatf("entry aged across four wraps: %0d timeouts", pulses));
+      end_valid = 1'b1;
+      end_idx = IdxW'(5);
+      @(negedge clk);
+      end_valid = 1'b0;
+      $display("age tracker: an entry aged across four wraps behind an older one checked");
     end
 
     if (fires == 0) fail("no timeout");
