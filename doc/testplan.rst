@@ -379,6 +379,16 @@ level, and live in ``dv/tb/hd_tb_tests_review.svh``. Before this RTL, in the
 team simulator at seed 1, ``review_cb_drain`` and ``review_crc_clear`` passed
 on the small build on the RTL of fc8a87a, and ``review_stray_clear`` passed on
 both builds on the RTL before the fixes of the review.
+``review_safe_accept``, ``review_bus_bound`` and ``review_desc_drop`` ran at
+seed 1 on the RTL of 781b6f6, in the team simulator also four-state from X.
+The first two also passed in Verilator on the small build (``make
+test/NAME-small``). On a copy whose AXI read or write engine issues in the
+cycle of the enter condition, ``review_safe_accept`` fails, while
+``safe_entry_read`` and ``safe_entry_write`` passed on that copy before their
+sweeps, because their bus was quiet apart from the held transfer.
+``review_bus_bound`` fails on a copy whose timeout compare fires at the bound
+itself, which ``bus_timeout`` passes. ``review_desc_drop`` fails on a copy
+whose ring marks a dropped read one cycle early.
 
 ==================  ==============================================================  ============  ============
 Test                Checks                                                          Small         Large
@@ -396,6 +406,31 @@ review_crc_clear    A descriptor whose CRC fails on its last beat, with an engin
                     within 32 cycles of the beat and the E2E CRC source is set.
                     After the recovery the descriptor is read again and its job
                     gets code 0x11
+review_safe_accept  The safe state requested while an AR, and then an AW, waits     V pass,       S pass
+                    for ready with more requests queued behind it, and ready        S pass
+                    returned at eight delays that step the handshake across the
+                    cycle before the safe state, the one in which it must issue
+                    nothing more. The sweep must meet that cycle once. No
+                    ``ar_valid`` or ``aw_valid`` rises in the safe state, and
+                    the checks of ``safe_entry_read`` follow each step
+review_bus_bound    A lone descriptor read with a fixed 1,000-cycle latency, and    V pass,       S pass
+                    a lone record write whose B is released 1,000 cycles after its  S pass
+                    AW rises, each timed once at the reset BUS_TIMEOUT from the
+                    first cycle of the valid (cycle 1) to the last R beat or the B
+                    response. Run again at BUS_TIMEOUT equal to that length the
+                    source does not fire, and at one less it fires. The length
+                    must repeat in every run
+review_desc_drop    A descriptor read of ring 0 dropped by a DESC_CONS write of     S pass        S pass
+                    the same index, with every beat after the write or with only
+                    its header before it. SLVERR on a dropped beat raises the AXI
+                    read error source alone, a header with a wrong data ID checked
+                    before the write raises the data ID source, and a CRC fault in
+                    the dropped beats raises nothing. The stream status is
+                    unchanged and the ring reads the descriptor again. Then the
+                    write is swept across a header beat with a wrong data ID
+                    under a fixed latency. A pready two or more cycles after the
+                    header beat leaves the source raised, one cycle or less leaves
+                    it clear, and the sweep must meet both distances
 ==================  ==============================================================  ============  ============
 
 Control-plane tests
@@ -675,7 +710,11 @@ outstanding. The safe state is visible at the ports only through the fault
 pair, so the checker takes it to begin in the cycle before the pair first
 leaves idle after the test raised a class-2 source. The specification enters
 the safe state in the cycle after the event and moves the pair two cycles
-after it. The watch ends when the test writes CTRL.ENG_RESET or asserts
+after it. When the class of a status bit that is already set is raised to 2,
+the safe state and the pair begin in the same cycle, so the checker would
+start one cycle early and could report an address that rose legally in the
+cycle of the enter condition. No test enters the safe state that way. The
+watch ends when the test writes CTRL.ENG_RESET or asserts
 ``rst_ni``. The checker was seen to fail on a trial run in which the
 source was left at class 1, so that the engine kept fetching while watched.
 Every top-level test ran with the checker in the run of ``.ci/run`` on
