@@ -764,7 +764,7 @@ module tb;
   endtask
 
   task automatic clear_faults();
-    reg_write(RegFaultStatus, 32'h1F_FFFF);
+    reg_write(RegFaultStatus, 32'h3F_FFFF);
     reg_write(RegIrqStatus, 32'h10F);
   endtask
 
