@@ -38,9 +38,11 @@ export PRE_FLOORPLAN_TCL = $(PNR_HOME)/hold_module_outputs.tcl
 export POST_FLOORPLAN_TCL = $(PNR_HOME)/release_module_outputs.tcl
 endif
 
-# pin access of the small build's score RAMs
-ifeq ($(DESIGN_NAME),hd_doa_small)
+# Pin access of the score RAMs, whose pins face a supply pin 24 nm away on M4. A halo of 2 um left
+# their pin edge against the core edge or another macro and crowded the vias up from the pins.
+ifneq ($(filter $(DESIGN_NAME),hd_doa_small hd_peak),)
 export POST_MACRO_PLACE_TCL = $(PNR_HOME)/score_ram_access.tcl
+export MACRO_PLACE_HALO = 6 2
 endif
 
 # the stock flow repairs hold before detailed routing only, so it aims above zero
