@@ -276,7 +276,7 @@ def exact_rank_basis(num_ch, num_basis, rank, rng):
 
 class Case:
     def __init__(self, name, basis, fault=0, back_to_back=False, gaps=True, rank_case=False,
-                 clear_mid=False):
+                 clear_mid=False, frac=RANK_FRAC):
         self.name = name
         self.basis = basis
         self.fault = fault
@@ -284,6 +284,51 @@ class Case:
         self.gaps = gaps
         self.rank_case = rank_case
         self.clear_mid = clear_mid
+        self.frac = frac
+
+
+def tuned_basis(num_ch, num_basis, rng, target, frac):
+    """Basis whose last column has r_kk exactly at target, or at target above the threshold
+    (max_r * frac) >> 16 when frac is given.
+
+    The last column is the first one plus a step on the real part of the last channel.
+    """
+    goal = target
+    for _ in range(20):
+        basis = random_basis(num_ch, num_basis, rng)
+        probe_step = 400
+        trial = basis.copy()
+        trial[:, num_basis - 1] = basis[:, 0]
+        trial[num_ch - 1, num_basis - 1] += probe_step
+        rdiag, _, _ = array_qr(trial, RANK_FLOOR)
+        goal = target
+        if frac:
+            goal += (frac * int(rdiag[:num_basis - 1].max())) >> 16
+        ratio = rdiag[num_basis - 1] / probe_step
+        if ratio < 0.25:
+            continue
+        guess = int(round(goal / ratio))
+        for step in sorted(range(max(guess - 40, 1), guess + 41), key=lambda v: abs(v - guess)):
+            trial[num_ch - 1, num_basis - 1] = basis[num_ch - 1, 0] + step
+            if abs(trial[num_ch - 1, num_basis - 1].real) > FULL_SCALE:
+                continue
+            rdiag, _, _ = array_qr(trial, RANK_FLOOR)
+            if rdiag[num_basis - 1] == goal:
+                return trial
+    raise SystemExit(f"qr_model: no basis found with r_kk at {goal}")
+
+
+def edge_cases(cfg, rng):
+    """Last column with r_kk at and one below RANK_FLOOR, then at and one below the threshold."""
+    num_ch, num_basis = cfg["num_ch"], cfg["num_basis"]
+    cases = []
+    for offset, label in ((0, "at"), (-1, "below")):
+        cases.append(Case(f"floor_{label}", tuned_basis(num_ch, num_basis, rng,
+                                                        RANK_FLOOR + offset, 0), frac=0))
+    for offset, label in ((0, "at"), (-1, "below")):
+        cases.append(Case(f"threshold_{label}", tuned_basis(num_ch, num_basis, rng, offset, 1),
+                          frac=1))
+    return cases
 
 
 def make_cases(cfg, rng):
@@ -358,6 +403,9 @@ def make_cases(cfg, rng):
         cases.append(Case(f"scene_{index}_s{sources}_kb{kb}",
                           scene_basis(num_ch, kb, sources, snr_db, rng), gaps=False))
 
+    # These take a generator of their own, so that the other cases keep their bases.
+    cases += edge_cases(cfg, np.random.Generator(rng.bit_generator.jumped()))
+
     # back to back at the largest size, no gaps and no back-pressure
     for index in range(8):
         cases.append(Case(f"back_to_back_{index}", random_basis(num_ch, num_basis, rng),
@@ -384,7 +432,7 @@ def main():
     for tag, case in enumerate(cases):
         num_ch, num_basis = case.basis.shape
         rdiag, valid, qh = array_qr(case.basis, floor)
-        rank = rank_of(rdiag, floor, RANK_FRAC)
+        rank = rank_of(rdiag, floor, case.frac)
 
         if case.fault == 0:
             ref_rdiag, _ = float_qr(case.basis)
@@ -395,7 +443,7 @@ def main():
             if case.rank_case:
                 residues += [int(rdiag[k]) for k in range(num_basis) if ref_rdiag[k] < 0.5]
 
-        lines.append(f"job {tag} {num_ch} {num_basis} {floor} {RANK_FRAC} {case.fault} "
+        lines.append(f"job {tag} {num_ch} {num_basis} {floor} {case.frac} {case.fault} "
                      f"{int(case.back_to_back)} {int(case.gaps)} {int(case.clear_mid)} {rank} "
                      f"{case.name}")
         for i in range(num_ch):
