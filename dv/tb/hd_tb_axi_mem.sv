@@ -111,6 +111,16 @@ module hd_tb_axi_mem #(
   logic [3:0] held_read_id = '0;
   longint unsigned held_read_addr = 0;
 
+  // the held read has sent its beats, or all but its last when it is shorter
+  function automatic bit held_read_stopped();
+    if (!held_read_active) return 0;
+    foreach (reads[i]) begin
+      if (reads[i].id == held_read_id && reads[i].addr == held_read_addr)
+        return reads[i].ready_at == HeldCycle;
+    end
+    return 0;
+  endfunction
+
   // One transfer held for timed_cycles. AR, AW or W beat timed_beat of the next burst gets its
   // ready only after that many cycles of valid, and R beat timed_beat of the next read on
   // timed_id, or the next B, comes that many idle cycles after the beat before it.

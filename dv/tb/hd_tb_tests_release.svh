@@ -87,6 +87,17 @@ localparam int unsigned StrobeToSafe = 3;
 localparam logic [31:0] FaultClass0Reset = 32'h5545_5555;
 localparam logic [31:0] AliveStallClass2 = 32'h5645_5555;
 
+// safe state by a refused DESC_CONS write at programming-error class 2
+localparam logic [31:0] ProgErrorClass2 = 32'h655;
+
+task automatic raise_safe(string what);
+  reg_write(RegFaultClass1, ProgErrorClass2);
+  safe_watch = 1;
+  reg_write(ring_reg(3, OffDescCons), 32'h0, 1'b1);
+  reg_poll(RegSafeStatus, 32'h1, 32'h1, 1000, {what, ": safe state"});
+  if (!axi_check.safe_seen) fail({what, ": fault pair never left idle"});
+endtask
+
 task automatic leave_safe(string what);
   consumer_run = 0;
   safe_watch   = 0;
