@@ -33,6 +33,19 @@ if {[llength $rams] == 0} {
 }
 
 foreach inst $rams {
+  # Mirror a RAM whose pins face left into one whose pins face right, in the same place. Pins on
+  # the left edge of an unmirrored RAM kept spacing faults at the pin ends on M4 after routing,
+  # where mirrored RAMs routed clean.
+  set status [$inst getPlacementStatus]
+  lassign [$inst getLocation] x y
+  set turned [dict get {R0 MY MX R180 MY MY R180 R180} [$inst getOrient]]
+  if {$turned ne [$inst getOrient]} {
+    $inst setPlacementStatus PLACED
+    $inst setOrient $turned
+    $inst setLocation $x $y
+    $inst setPlacementStatus $status
+  }
+
   set orientation [$inst getOrient]
   set box [$inst getBBox]
   switch -- $orientation {
