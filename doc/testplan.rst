@@ -512,6 +512,16 @@ of 58ac3b5 in the team simulator four-state from X on both builds, where
 ``meet_descbase`` with the DESC_BASE refusal and ``meet_watchdog`` with the
 registered watchdog trip that the specification now states.
 
+Every register access that a test places on a given clock edge goes through
+the placed access of the testbench's APB host, which fails the test when the
+setup phase does not begin on that edge, so that an access held up by another
+one cannot move a sweep unnoticed. Besides the test itself, only the record
+consumer of the testbench uses the bus in these tests. It is off in every test
+that places an access, and ``meet_watchdog`` pauses it before its placed
+writes. The rows of ``meet_timer``, ``meet_rw1c``, ``meet_reset_access``,
+``meet_engreset_safe`` and ``meet_stop_sweep``, whose placed accesses moved to
+the placed access, give seed 1 on the RTL of 781b6f6.
+
 ==================  ==============================================================  ============  ============
 Test                Checks                                                          Small         Large
 ==================  ==============================================================  ============  ============

@@ -90,6 +90,9 @@ package hd_tb_pkg;
     return data;
   endfunction
 
+  // period of the testbench clock in ns
+  localparam longint ClockPeriod = 10;
+
   // host side of apb
   class hd_apb_host;
     virtual hd_tb_apb_if bus;
@@ -100,12 +103,24 @@ package hd_tb_pkg;
       lock = new(1);
     endfunction
 
-    task automatic access (input bit write, input logic [11:0] addr, input logic [31:0] wdata,
-                           output logic [31:0] rdata, output bit error);
+    // rising edges of the testbench clock from time zero, the first half a period in
+    function automatic longint unsigned edge_now();
+      return longint'($time) / ClockPeriod;
+    endfunction
+
+    // the first rising edge after the present time step
+    function automatic longint unsigned next_edge();
+      return (longint'($time) + ClockPeriod / 2) / ClockPeriod;
+    endfunction
+
+    // setup and access phases, with the lock held by the caller
+    task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit error,
+                            output longint unsigned setup_edge, output longint unsigned ready_edge);
       hd_apb_req_t req = '0;
       int waited = 0;
-      lock.get(1);
       @(posedge bus.clk_i);
+      setup_edge = edge_now();
       req.psel   = 1'b1;
       req.pwrite = write;
       req.paddr  = addr;
@@ -127,10 +142,43 @@ package hd_tb_pkg;
       end
       if (waited == 0 && bus.reset_age > 8)
         fail($sformatf("apb access to %03x had no wait state", addr));
+      ready_edge = edge_now();
       rdata = bus.rsp.prdata;
       error = bus.rsp.pslverr;
       bus.req <= '0;
+    endtask
+
+    task automatic access (input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                           output logic [31:0] rdata, output bit error);
+      longint unsigned setup_edge, ready_edge;
+      lock.get(1);
+      transfer(write, addr, wdata, rdata, error, setup_edge, ready_edge);
       lock.put(1);
+    endtask
+
+    // An access placed on a clock edge must begin its setup phase on that edge. One that finds
+    // the bus held by another access, or is asked for an edge already past, fails the test
+    // instead of moving a sweep unnoticed.
+    task automatic access_at(input longint unsigned start_edge, input bit write,
+                             input logic [11:0] addr, input logic [31:0] wdata,
+                             output logic [31:0] rdata, output bit error,
+                             output longint unsigned ready_edge);
+      longint unsigned setup_edge;
+      bit held;
+      while (next_edge() < start_edge) @(posedge bus.clk_i);
+      held = lock.try_get(1) == 0;
+      if (held) lock.get(1);
+      transfer(write, addr, wdata, rdata, error, setup_edge, ready_edge);
+      lock.put(1);
+      if (setup_edge != start_edge) begin
+        fail($sformatf(
+             "access to %03x placed on edge %0d began on edge %0d%s",
+             addr,
+             start_edge,
+             setup_edge,
+             held ? ", after another access held the bus" : ""
+             ));
+      end
     endtask
 
     // Reads poll_addr in back-to-back transfers with no idle cycle between them, then makes the

@@ -4,37 +4,22 @@
 task automatic meet_access(longint unsigned start_edge, bit write, logic [11:0] addr,
                            logic [31:0] wdata, output logic [31:0] rdata, output bit error,
                            output int unsigned length);
-  hd_apb_req_t req = '0;
-  longint unsigned setup_edge;
-  while (edge_now() + 1 < start_edge) @(posedge clk);
-  host.lock.get(1);
-  @(posedge clk);
-  setup_edge = edge_now();
-  if (setup_edge != start_edge) begin
-    fail($sformatf("access to %03x placed at edge %0d, not %0d", addr, setup_edge, start_edge));
+  longint unsigned ready_edge;
+  host.access_at(start_edge, write, addr, wdata, rdata, error, ready_edge);
+  length = int'(ready_edge - start_edge);
+endtask
+
+// placed read of a register against an expected value
+task automatic meet_status_at(longint unsigned start_edge, logic [31:0] mask, logic [31:0] value,
+                              logic [11:0] addr, string what);
+  logic [31:0] data;
+  bit error;
+  int unsigned length;
+  meet_access(start_edge, 1'b0, addr, 32'h0, data, error, length);
+  if (error || (data & mask) != value) begin
+    fail($sformatf(
+         "%s: %03x reads %08x at edge %0d, expected %08x", what, addr, data, start_edge, value));
   end
-  req.psel   = 1'b1;
-  req.pwrite = write;
-  req.paddr  = addr;
-  req.pwdata = wdata;
-  req.pstrb  = write ? 4'hF : 4'h0;
-  apb_bus.req <= req;
-  @(posedge clk);
-  req.penable = 1'b1;
-  apb_bus.req <= req;
-  forever begin
-    @(posedge clk);
-    if (apb_bus.rsp.pready) break;
-    if (edge_now() - setup_edge > 20_000) begin
-      fail($sformatf("apb access to %03x never completed", addr));
-      break;
-    end
-  end
-  length = int'(edge_now() - setup_edge);
-  rdata  = apb_bus.rsp.prdata;
-  error  = apb_bus.rsp.pslverr;
-  apb_bus.req <= '0;
-  host.lock.put(1);
 endtask
 
 task automatic meet_write_at(longint unsigned start_edge, logic [11:0] addr, logic [31:0] data,
@@ -117,10 +102,10 @@ task automatic timer_interval_written();
     write_edge = edge_plus(start_edge, int'(MeetInterval) + offset);
     meet_write_at(write_edge, RegStInterval, MeetInterval2, 1'b0, second);
     same_length(first, second, "ST_INTERVAL");
-    st_status_at(write_edge + MeetInterval2 - MeetMargin, 32'h3, 32'(offset >= 0), RegStStatus, {
-                 what, ", before the next expiry"});
-    st_status_at(write_edge + MeetInterval2 + MeetMargin, 32'h3, 32'h1, RegStStatus, {
-                 what, ", after the next expiry"});
+    meet_status_at(write_edge + MeetInterval2 - MeetMargin, 32'h3, 32'(offset >= 0), RegStStatus, {
+                   what, ", before the next expiry"});
+    meet_status_at(write_edge + MeetInterval2 + MeetMargin, 32'h3, 32'h1, RegStStatus, {
+                   what, ", after the next expiry"});
     reg_read(RegStOverrun, data);
     reg_write(RegStCtrl, 32'h0);
     if (data != 32'(offset >= 0)) fail($sformatf("%s: ST_OVERRUN %0d", what, data));
@@ -220,8 +205,8 @@ task automatic timer_cancel_running();
                   second);
     same_length(first, second, what);
     timer_expect(offset, offset <= 0, (offset > 0) ? 1 : 0, what);
-    st_status_at(start_edge + 2 * MeetInterval + MeetMargin, 32'h3, 32'h1, RegStStatus, $sformatf(
-                 "%s %0d cycles from the expiry, after the next expiry", what, offset));
+    meet_status_at(start_edge + 2 * MeetInterval + MeetMargin, 32'h3, 32'h1, RegStStatus, $sformatf(
+                   "%s %0d cycles from the expiry, after the next expiry", what, offset));
     reg_check(RegStOverrun, 32'h1, '1, $sformatf(
               "%s %0d cycles from the expiry, ST_OVERRUN after the next expiry", what, offset));
     reg_write(RegStCtrl, 32'h0);
@@ -239,8 +224,8 @@ task automatic timer_trigger_running();
                   second);
     same_length(first, second, what);
     timer_expect(offset, 1, 1, what);
-    st_status_at(start_edge + 2 * MeetInterval + MeetMargin, '1, 32'h2, RegStOverrun, $sformatf(
-                 "%s %0d cycles from the expiry, after the next expiry", what, offset));
+    meet_status_at(start_edge + 2 * MeetInterval + MeetMargin, '1, 32'h2, RegStOverrun, $sformatf(
+                   "%s %0d cycles from the expiry, after the next expiry", what, offset));
     reg_check(RegStStatus, 32'h1, 32'h3, $sformatf(
               "%s %0d cycles from the expiry, ST_STATUS after the next expiry", what, offset));
     reg_write(RegStCtrl, 32'h0);
@@ -264,14 +249,14 @@ task automatic timer_expiry_in_drain();
   reg_write(RegCtrl, 32'h2);
   reg_check(RegStatus, 32'h4, 32'h5, "engine reset draining before the first expiry");
 
-  st_status_at(start_edge + Interval - MeetMargin, 32'h3, 32'h0, RegStStatus,
-               "before the first expiry in the drain");
-  st_status_at(start_edge + Interval + MeetMargin, 32'h3, 32'h1, RegStStatus,
-               "after the first expiry in the drain");
-  st_status_at(start_edge + 2 * Interval - MeetMargin, '1, 32'h0, RegStOverrun,
-               "before the second expiry in the drain");
-  st_status_at(start_edge + 2 * Interval + MeetMargin, '1, 32'h1, RegStOverrun,
-               "after the second expiry in the drain");
+  meet_status_at(start_edge + Interval - MeetMargin, 32'h3, 32'h0, RegStStatus,
+                 "before the first expiry in the drain");
+  meet_status_at(start_edge + Interval + MeetMargin, 32'h3, 32'h1, RegStStatus,
+                 "after the first expiry in the drain");
+  meet_status_at(start_edge + 2 * Interval - MeetMargin, '1, 32'h0, RegStOverrun,
+                 "before the second expiry in the drain");
+  meet_status_at(start_edge + 2 * Interval + MeetMargin, '1, 32'h1, RegStOverrun,
+                 "after the second expiry in the drain");
   reg_check(RegStatus, 32'h4, 32'h5, "engine reset draining after the second expiry");
 
   // the clear keeps the pending self-test, the count and the timer's phase
@@ -288,10 +273,10 @@ task automatic timer_expiry_in_drain();
     next_edge += Interval;
     overrun += 1;
   end
-  st_status_at(next_edge - MeetMargin, '1, overrun, RegStOverrun,
-               "before the first expiry after the drain");
-  st_status_at(next_edge + MeetMargin, '1, overrun + 1, RegStOverrun,
-               "after the first expiry after the drain");
+  meet_status_at(next_edge - MeetMargin, '1, overrun, RegStOverrun,
+                 "before the first expiry after the drain");
+  meet_status_at(next_edge + MeetMargin, '1, overrun + 1, RegStOverrun,
+                 "after the first expiry after the drain");
   reg_write(RegStCtrl, 32'h4);
   mem.latency_min = 100;
   mem.latency_max = 400;
@@ -308,10 +293,10 @@ task automatic timer_engine_reset();
   repeat (300) @(posedge clk);
   reg_write(RegCtrl, 32'h2);
   reg_poll(RegStatus, 32'h5, 32'h1, 20_000, "engine reset under the timer");
-  st_status_at(start_edge + 2000 - MeetMargin, 32'h3, 32'h0, RegStStatus,
-               "timer through an engine reset, before its expiry");
-  st_status_at(start_edge + 2000 + MeetMargin, 32'h3, 32'h1, RegStStatus,
-               "timer through an engine reset, after its expiry");
+  meet_status_at(start_edge + 2000 - MeetMargin, 32'h3, 32'h0, RegStStatus,
+                 "timer through an engine reset, before its expiry");
+  meet_status_at(start_edge + 2000 + MeetMargin, 32'h3, 32'h1, RegStStatus,
+                 "timer through an engine reset, after its expiry");
   reg_write(RegStCtrl, 32'h0);
   reg_write(RegCtrl, 32'h2);
   reg_poll(RegStatus, 32'h5, 32'h1, 20_000, "engine reset with a self-test pending");
@@ -348,6 +333,7 @@ task automatic done_trial(int unsigned delay, output done_trial_t trial);
   logic [31:0] rdata;
   bit error;
   longint unsigned setup_edge, release_edge;
+  int unsigned length;
   bit watching = 1;
   longint unsigned start = cycle;
   trial.rose = 0;
@@ -366,11 +352,9 @@ task automatic done_trial(int unsigned delay, output done_trial_t trial);
   repeat (20) @(posedge clk);
   if (irq_done !== 1'b0) fail("irq_done_o high before the record completes");
 
+  setup_edge = host.next_edge() + 12;
   fork
-    begin
-      repeat (12) @(posedge clk);
-      apb_transfer(1'b1, RegIrqStatus, 32'h1, 4'hF, rdata, error, setup_edge);
-    end
+    meet_access(setup_edge, 1'b1, RegIrqStatus, 32'h1, rdata, error, length);
     begin
       repeat (delay) @(posedge clk);
       release_edge = edge_now();
@@ -454,14 +438,13 @@ task automatic alive_clear_sweep(bit alive_register, output longint signed bound
     bit error;
     longint unsigned setup_edge, sample_edge;
     longint signed offset;
+    int unsigned   length;
     clear_all_faults();
     alive_sampled(0, 8'd50, sample_edge);
     repeat (12) @(posedge clk);
+    setup_edge = host.next_edge() + 12;
     fork
-      begin
-        repeat (12) @(posedge clk);
-        apb_transfer(1'b1, addr, data, 4'hF, rdata, error, setup_edge);
-      end
+      meet_access(setup_edge, 1'b1, addr, data, rdata, error, length);
       begin
         repeat (delay) @(posedge clk);
         alive_sampled(0, 8'd50, sample_edge);
@@ -561,13 +544,13 @@ task automatic test_meet_reset_access();
     foreach (targets[t]) begin
       logic [31:0] rdata;
       bit error;
-      longint unsigned setup_edge;
+      int unsigned length;
       string what = $sformatf(
           "write to %03x %0d cycles after the release of rst_ni", targets[t], wait_cycles
       );
       reset_block(3);
-      repeat (wait_cycles) @(posedge clk);
-      apb_transfer(1'b1, targets[t], values[t], 4'hF, rdata, error, setup_edge);
+      meet_access(host.next_edge() + wait_cycles, 1'b1, targets[t], values[t], rdata, error,
+                  length);
       if (error) fail({what, ": pslverr"});
       reg_check(targets[t], values[t], masks[t], what);
       reg_check(RegId, ExpectedId, '1, {what, ": ID after it"});
@@ -575,10 +558,9 @@ task automatic test_meet_reset_access();
     begin
       logic [31:0] rdata;
       bit error;
-      longint unsigned setup_edge;
+      int unsigned length;
       reset_block(3);
-      repeat (wait_cycles) @(posedge clk);
-      apb_transfer(1'b0, RegId, 32'h0, 4'h0, rdata, error, setup_edge);
+      meet_access(host.next_edge() + wait_cycles, 1'b0, RegId, 32'h0, rdata, error, length);
       if (error || rdata != ExpectedId) begin
         fail($sformatf(
              "read of ID %0d cycles after the release of rst_ni: %08x, pslverr %0d",
@@ -723,7 +705,7 @@ task automatic test_meet_engreset_safe();
   longint unsigned setup_edge, sample_edge, end_edge;
   longint signed last_out = -1000, first_in = 1000;
   int unsigned held_out = 0, held_in = 0;
-  int unsigned span;
+  int unsigned span, length;
   release_watch = 1;
   bring_up(1, 4);
   consumer_run = 0;
@@ -753,8 +735,9 @@ task automatic test_meet_engreset_safe();
     set_class(FsAliveStall, 2);
     alive_sampled(0, 8'd60, sample_edge);
     repeat (10) @(posedge clk);
+    setup_edge = host.next_edge();
     fork
-      apb_transfer(1'b1, RegCtrl, 32'h2, 4'hF, rdata, error, setup_edge);
+      meet_access(setup_edge, 1'b1, RegCtrl, 32'h2, rdata, error, length);
       begin
         repeat (delay) @(posedge clk);
         alive_sampled(0, 8'd60, sample_edge);
@@ -853,6 +836,7 @@ task automatic stop_trial(int unsigned delay, output stop_trial_t trial);
   logic [31:0] rdata;
   bit error;
   longint unsigned setup_edge, release_edge;
+  int unsigned length;
   longint unsigned start = cycle;
   mem.w_ready_percent = 0;
   mem.write_errors[record_slot(1, desc_prod[1])] = 1;
@@ -865,11 +849,9 @@ task automatic stop_trial(int unsigned delay, output stop_trial_t trial);
     end
   end
   repeat (20) @(posedge clk);
+  setup_edge = host.next_edge() + 12;
   fork
-    begin
-      repeat (12) @(posedge clk);
-      apb_transfer(1'b1, ring_reg(1, OffRingCtrl), 32'h51, 4'hF, rdata, error, setup_edge);
-    end
+    meet_access(setup_edge, 1'b1, ring_reg(1, OffRingCtrl), 32'h51, rdata, error, length);
     begin
       repeat (delay) @(posedge clk);
       release_edge = edge_now();
