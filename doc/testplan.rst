@@ -704,10 +704,13 @@ the hung stage moves again (Known issues).
 
 The ``ecc_drain`` test assumes that a job already past admission runs on
 through the drain of an engine reset, because the specification stops only
-admission, bus requests and record starts until the clear. A codebook read of
-a job that the clear removes earlier cannot be told at the ports from a read
-that was never made, so the sweep requires the count only from the second
-cycle after the read.
+admission, bus requests and record starts until the clear. A read made on the
+clock edge of the engine-reset write's ``pready`` or earlier was made before
+the engine reset began, so its whole outcome must be in place by the first
+access after STATUS shows the engine in service. A later read may be made in
+the drain or removed by the clear, and the two cannot be told apart at the
+ports, so such a trial must show either the whole outcome or none of it. The
+row of ``ecc_drain`` gives seed 1 on the RTL of 781b6f6.
 
 =================  ==============================================================  ============  ============
 Test               Checks                                                          Small         Large
@@ -745,19 +748,26 @@ own_alive_hang     OWN_ALIVE 500 and WATCHDOG 3,000, one descriptor read held an
                    is released, the next step comes 500 to 516 cycles after the
                    first R beat with the held value plus one, later steps every
                    500 cycles, SAFE_STATUS[1] clears and the job's record is good
-ecc_drain          A single flip and then a double flip in codeword 1 of bank 0,   V pass,       V pass,
+ecc_drain          A single flip and then a double flip in codeword 1 of bank 0,   V pass,       V not run,
                    read by a job whose match pass falls in an engine reset held    S pass        S pass
                    open by a 4,000-cycle descriptor read: ECC_CORR or ECC_UNCORR
                    reads 1, ECC_LAST names the word, the ECC source is set, no
                    record is written in the drain, and the double flip leaves
-                   bank 0 INVALID. With fixed bus timing, bisection on the cycle
-                   of a flip finds when a repeated job reads its middle codeword,
-                   and an engine reset is written from 12 cycles before that read
-                   to 6 after. ECC_CORR must read 1 from 2 cycles after the read
-                   on, and once a reset offset counts the read every later one
-                   must. A double flip with the engine reset 2 cycles after the
-                   read sets ECC_UNCORR, ECC_LAST and the source, and bank 0
-                   reads INVALID
+                   bank 0 INVALID. With fixed bus timing, bisection on the edge
+                   of a flip finds the edge on which a repeated job reads its
+                   middle codeword. The engine-reset write is then placed with
+                   its ``pready`` on every edge from 12 before that read to 8
+                   after it, once with a single and once with a double flip. From
+                   the edge of the read on, ECC_CORR or ECC_UNCORR reads 1,
+                   ECC_LAST names the word, the corrected or uncorrectable source
+                   is set, a double flip leaves bank 0 INVALID, the first access
+                   after IN_SERVICE returns already sees the count or the bank
+                   state, and no record is written. Before that edge a trial
+                   shows all of this or none of it, and once a placement counts
+                   the read every later one does. With the RTL hunks of e3e1522
+                   reverted in a copy, the test fails for ``pready`` on the edge
+                   of the read and on the edge after it, on both builds in the
+                   team simulator
 =================  ==============================================================  ============  ============
 
 Random test

@@ -533,37 +533,47 @@ task automatic consume_records();
   end
 endtask
 
-task automatic wait_offset(longint unsigned beat, int offset);
-  longint unsigned target = mem.beat_cycle[beat] + longint'(offset);
-  while (mem.cycle < target) @(posedge clk);
-endtask
+// edge of the last snapshot beat taken on ring 0
+longint unsigned snap0_beat_edge = 0;
 
-// a negative reset offset runs the job to its record with the word flipped at flip_offset
-task automatic timed_run(hd_scene scene, int address, int flip_offset, int reset_offset,
-                         output logic [31:0] corrected);
-  logic [15:0] index;
+always @(posedge clk) begin
+  if (rst_n && axi_rsp.r_valid && axi_req.r_ready && int'(axi_rsp.r_id) == int'(StreamSnap0)) begin
+    snap0_beat_edge = edge_now();
+  end
+end
+
+// A job from an idle engine, with ECC counts and fault status cleared. The base is the edge of
+// its last snapshot beat, from which the repeated job reads every codeword at the same edge.
+task automatic race_start(hd_scene scene, output logic [15:0] index, output longint unsigned base);
   longint unsigned beat;
   wait_records(300_000);
   repeat (200) @(posedge clk);
   consume_records();
   reg_write(RegEccCorr, 32'h0);
   reg_write(RegEccUncorr, 32'h0);
+  release_clear();
   index = desc_prod[0];
   submit_scene(0, scene);
   beat = model.rings[0].expected[int'(index)].snap_last_beat;
-  `HD_TB_WAIT(mem.beat_cycle.exists(beat), 100_000, "timed run: last snapshot beat")
-  if (reset_offset < 0) begin
-    wait_offset(beat, flip_offset);
-    cb_flip(0, address, 9);
-    wait_records(300_000);
-    reg_read(RegEccCorr, corrected);
-    cb_flip(0, address, 9);
-  end else begin
-    wait_offset(beat, reset_offset);
-    reg_write(RegCtrl, 32'h3);
-    reg_poll(RegStatus, 32'h5, 32'h1, 200_000, "timed run: engine reset");
-    reg_read(RegEccCorr, corrected);
-  end
+  `HD_TB_WAIT(mem.beat_cycle.exists(beat), 100_000, "clear race: last snapshot beat")
+  repeat (2) @(posedge clk);
+  base = snap0_beat_edge;
+endtask
+
+// whether the job read the word at or after the edge base + offset, from a single flip made
+// between that edge and the one before it
+task automatic flip_run(hd_scene scene, int address, int offset, output bit seen);
+  logic [15:0] index;
+  longint unsigned base;
+  logic [31:0] corrected;
+  race_start(scene, index, base);
+  while (host.next_edge() < base + longint'(offset)) @(posedge clk);
+  @(negedge clk);
+  cb_flip(0, address, 9);
+  wait_records(300_000);
+  reg_read(RegEccCorr, corrected);
+  cb_flip(0, address, 9);
+  seen = corrected == 32'h1;
 endtask
 
 task automatic recover_quietly();
@@ -574,64 +584,138 @@ task automatic recover_quietly();
   consume_records();
 endtask
 
+// The engine reset takes effect offset cycles after the edge of the read, with the word flipped
+// throughout. A read made before that edge must be counted with its whole outcome by the time
+// the engine is back in service. A later read may or may not be made before the clear, and is
+// then reported whole or not at all.
+task automatic reset_trial(hd_scene scene, int address, longint unsigned read_offset, int offset,
+                           int unsigned write_length, bit uncorrectable, output bit counted);
+  string what = $sformatf(
+      "clear race, %s flip, engine reset %0d cycles from the read",
+      uncorrectable ? "double" : "single",
+      offset
+  );
+  logic [15:0] index;
+  longint unsigned base, ready_edge;
+  logic [31:0] last_before, first_data, corrected, uncorrected, last, status, banks_state;
+  logic [31:0] expected_last;
+  bit error;
+  int unsigned polls;
+
+  reg_read(RegEccLast, last_before);
+  if (uncorrectable) begin
+    flip_checked(0, address, 32 + 2);
+    flip_checked(0, address, 32 + 20);
+  end else begin
+    flip_checked(0, address, 9);
+  end
+  race_start(scene, index, base);
+  host.access_at(base + read_offset + longint'(offset) - write_length, 1'b1, RegCtrl, 32'h3,
+                 first_data, error, ready_edge);
+  if (error) fail({what, ": engine reset write got pslverr"});
+  if (ready_edge != base + read_offset + longint'(offset)) begin
+    fail($sformatf(
+         "%s: pready %0d cycles from the read",
+         what,
+         longint'(ready_edge) - longint'(base + read_offset)
+         ));
+  end
+
+  // the first access in service, then the rest
+  host.poll_then_access(RegStatus, 32'h5, 32'h1, 200_000, 1'b0,
+                        uncorrectable ? RegBankStatus : RegEccCorr, 32'h0, first_data, error,
+                        polls);
+  reg_read(RegEccCorr, corrected);
+  reg_read(RegEccUncorr, uncorrected);
+  reg_read(RegEccLast, last);
+  reg_read(RegFaultStatus, status);
+  reg_read(RegBankStatus, banks_state);
+  if (model.rings[0].accepted.exists(int'(index))) fail({what, ": record written"});
+
+  counted = (uncorrectable ? uncorrected : corrected) != 0;
+  $display("%s: ECC_CORR %0d, ECC_UNCORR %0d, ECC_LAST %08x, bank 0 state %0d", what, corrected,
+           uncorrected, last, banks_state[1:0]);
+  if (offset >= 0 && !counted) fail({what, ": read not counted"});
+  expected_last = counted ? ecc_location(0, address, uncorrectable) : last_before;
+  if (corrected != 32'(counted && !uncorrectable) ||
+      uncorrected != 32'(counted && uncorrectable)) begin
+    fail($sformatf("%s: ECC_CORR %0d and ECC_UNCORR %0d", what, corrected, uncorrected));
+  end
+  if ((last & EccLastMask) != (expected_last & EccLastMask)) begin
+    fail($sformatf("%s: ECC_LAST %08x, expected %08x", what, last, expected_last));
+  end
+  if (status[FsEccCorr] != (counted && !uncorrectable) ||
+      status[FsEccUncorr] != (counted && uncorrectable)) begin
+    fail($sformatf("%s: FAULT_STATUS %08x", what, status));
+  end
+  if (banks_state[1:0] != ((counted && uncorrectable) ? 2'd0 : 2'd2)) begin
+    fail($sformatf("%s: bank 0 state %0d", what, banks_state[1:0]));
+  end
+  if (uncorrectable ? first_data[1:0] != banks_state[1:0] : first_data != corrected) begin
+    fail($sformatf(
+         "%s: %s %08x in the first cycle in service, %08x later",
+         what,
+         uncorrectable ? "BANK_STATUS" : "ECC_CORR",
+         first_data,
+         uncorrectable ? banks_state : corrected
+         ));
+  end
+
+  // a reload takes the double flip out, whether or not it was read
+  if (uncorrectable) load_codebook(0);
+  else cb_flip(0, address, 9);
+  recover_quietly();
+endtask
+
 task automatic ecc_clear_race(hd_scene scene, int address);
-  int low = 0;
+  int low = 4;
   int high = 6000;
-  int read_offset;
-  bit counted_before = 0;
-  logic [31:0] corrected;
+  longint unsigned read_offset;
+  bit seen;
+  bit counted_before[2] = '{0, 0};
+  logic [31:0] data;
+  longint unsigned start_edge, ready_edge;
+  int unsigned write_length;
+  bit error;
 
   wait_records(300_000);
   consumer_run = 0;
   fixed_bus_timing();
 
-  // cycle of the read, by bisection on the flip offset
-  timed_run(scene, address, low, -1, corrected);
-  if (corrected != 32'h1) fail($sformatf("clear race: flip at offset 0 read %0d times", corrected));
-  timed_run(scene, address, high, -1, corrected);
-  if (corrected != 32'h0) fail($sformatf("clear race: flip at offset %0d was read", high));
+  // edge of the read, by bisection on the edge of a flip
+  flip_run(scene, address, low, seen);
+  if (!seen) fail($sformatf("clear race: flip %0d cycles after the last beat not read", low));
+  flip_run(scene, address, high, seen);
+  if (seen) fail($sformatf("clear race: flip %0d cycles after the last beat was read", high));
   while (high - low > 1) begin
     int middle = (low + high) / 2;
-    timed_run(scene, address, middle, -1, corrected);
-    if (corrected == 32'h1) low = middle;
+    flip_run(scene, address, middle, seen);
+    if (seen) low = middle;
     else high = middle;
   end
   read_offset = low;
-  $display("clear race: word %0d read %0d cycles after the last snapshot beat", address,
-           read_offset);
+  $display("clear race: word %0d read on the edge %0d cycles after the last snapshot beat",
+           address, read_offset);
 
-  // engine reset written around the read, the word flipped throughout
-  for (int offset = read_offset - 12; offset <= read_offset + 6; offset++) begin
-    cb_flip(0, address, 9);
-    timed_run(scene, address, -1, offset, corrected);
-    cb_flip(0, address, 9);
-    $display("clear race: engine reset at offset %0d, ECC_CORR %0d", offset, corrected);
-    if (offset >= read_offset + 2 && corrected != 32'h1) begin
-      fail($sformatf(
-           "clear race: engine reset %0d cycles after the read, ECC_CORR %0d",
-           offset - read_offset,
-           corrected
-           ));
+  // length of the engine-reset write, from an ENABLE write to the same register
+  start_edge = host.next_edge() + 1;
+  host.access_at(start_edge, 1'b1, RegCtrl, 32'h1, data, error, ready_edge);
+  write_length = int'(ready_edge - start_edge);
+  $display("clear race: CTRL write of %0d cycles from setup to pready", write_length);
+
+  // engine reset taking effect on every edge around the read, once per flip
+  for (int offset = -12; offset <= 8; offset++) begin
+    for (int kind = 0; kind < 2; kind++) begin
+      bit counted;
+      reset_trial(scene, address, read_offset, offset, write_length, kind == 1, counted);
+      if (counted_before[kind] && !counted) begin
+        fail($sformatf("clear race: read counted at an earlier engine reset but not at %0d", offset
+             ));
+      end
+      if (counted) counted_before[kind] = 1;
     end
-    if (counted_before && corrected != 32'h1) begin
-      fail($sformatf("clear race: read counted at an earlier reset but not at offset %0d", offset));
-    end
-    if (corrected == 32'h1) counted_before = 1;
-    recover_quietly();
   end
-
-  // a double flip read just before the engine reset invalidates the bank
-  flip_checked(0, address, 32 + 2);
-  flip_checked(0, address, 32 + 20);
-  timed_run(scene, address, -1, read_offset + 2, corrected);
-  reg_check(RegEccUncorr, 32'h1, '1, "clear race, double flip: ECC_UNCORR");
-  reg_check(RegEccLast, ecc_location(0, address, 1), EccLastMask,
-            "clear race, double flip: ECC_LAST");
-  reg_check(RegFaultStatus, 32'(1) << FsEccUncorr, 32'(1) << FsEccUncorr,
-            "clear race, double flip: ECC uncorrectable source");
-  reg_check(RegBankStatus, 32'h0, 32'h3, "clear race, double flip: bank 0 INVALID");
-  load_codebook(0);
-  recover_after_reset(0);
+  consumer_run = 1;
 endtask
 
 task automatic test_ecc_drain();
