@@ -519,13 +519,14 @@ one cannot move a sweep unnoticed. Besides the test itself, only the record
 consumer of the testbench uses the bus in these tests. It is off in every test
 that places an access, and ``meet_watchdog`` pauses it before its placed
 writes. The rows of ``meet_timer``, ``meet_rw1c``, ``meet_reset_access``,
-``meet_engreset_safe`` and ``meet_stop_sweep``, whose placed accesses moved to
-the placed access, give seed 1 on the RTL of 781b6f6.
+``meet_engreset_safe`` and ``meet_stop_sweep``, whose accesses now go through
+it, give seed 1 on the RTL of 781b6f6. These five tests also passed four-state
+from X in the team simulator on both builds.
 
 ==================  ==============================================================  ============  ============
 Test                Checks                                                          Small         Large
 ==================  ==============================================================  ============  ============
-meet_timer          Writes placed on the expiry cycle of the self-test timer and    V not run,    V not run,
+meet_timer          Writes placed on the expiry cycle of the self-test timer and    V pass,       V not run,
                     one or two cycles either side: ENABLE cleared, ST_INTERVAL, an  S pass        S pass
                     ST_OVERRUN clear, an ST_SHAPE write, CANCEL and TRIGGER.
                     PENDING, ST_OVERRUN, ST_SHAPE and PROG_ERROR[5] as the table
@@ -541,8 +542,8 @@ meet_timer          Writes placed on the expiry cycle of the self-test timer and
                     a 5,000-cycle codebook read make a self-test pending and add
                     one to ST_OVERRUN, and the clear keeps the pending self-test,
                     ST_OVERRUN, ST_INTERVAL and the timer's phase
-meet_rw1c           Clears swept against a new event on the same bit: IRQ_STATUS    V pass,       V pass,
-                    done bit 0 against the completion of a held record write, and   S not run     S not run
+meet_rw1c           Clears swept against a new event on the same bit: IRQ_STATUS    V pass,       V not run,
+                    done bit 0 against the completion of a held record write, and   S pass        S pass
                     FAULT_STATUS and ALIVE_STATUS against an alive stall. Every
                     event sets the bit, ``irq_done_o`` falls only when the bit is
                     cleared, and a clear of one register leaves the bit of the
@@ -551,8 +552,8 @@ meet_alive          On every source at WIN_MAX 100, a strobe at WIN_MAX passes a
                     a repeated count at WIN_MAX + 1 gives the expiry alone. The     S not run     S not run
                     next strobe arms without a check, and a repeat after it is a
                     stall. FAULT_STATUS holds the stall and expiry sources
-meet_reset_access   A write of RETRY, IRQ_ENABLE or ST_EXP_SIG, and a read of ID,   V pass,       V pass,
-                    started in each of the first five cycles after the release of   S not run     S not run
+meet_reset_access   A write of RETRY, IRQ_ENABLE or ST_EXP_SIG, and a read of ID,   V pass,       V not run,
+                    started in each of the first five cycles after the release of   S pass        S pass
                     ``rst_ni``. Each completes without ``pslverr``, the written
                     value reads back, and ID reads its reset value
 meet_rr             Four rings of equal priority, each with a checked descriptor,   V pass,       V pass,
@@ -571,8 +572,8 @@ meet_engreset       In the drain of an engine reset, held by a 3,000-cycle read:
                     object when the engine reset is written is dropped and leaves
                     bank 1 INVALID. Bank 1 is then reloaded and used by one job
                     per ring, with no stray AXI beat source
-meet_engreset_safe  A class-2 alive stall swept across the end of an engine reset   V pass,       V pass,
-                    of an idle engine, from 16 cycles before the first STATUS read  S not run     S not run
+meet_engreset_safe  A class-2 alive stall swept across the end of an engine reset   V pass,       V not run,
+                    of an idle engine, from 16 cycles before the first STATUS read  S pass        S pass
                     that shows IN_SERVICE to 8 cycles after it. The stall bit is
                     set in every trial, and the safe state remains after the
                     engine reset only for the later stalls
@@ -582,8 +583,8 @@ meet_stop           A RING_CTRL write that sets ENABLE on a ring stopped at RETR
                     A write that clears ENABLE is taken with its PRIORITY. The
                     DESC_CONS write of the recovery clears STOPPED so that the
                     ring can be enabled, and the engine reset clears it as well
-meet_stop_sweep     A RING_CTRL write of ENABLE with PRIORITY 5 swept across the    V pass,       V pass,
-                    failed record write that stops ring 1 at RETRY 0. The ring      S not run     S not run
+meet_stop_sweep     A RING_CTRL write of ENABLE with PRIORITY 5 swept across the    V pass,       V not run,
+                    failed record write that stops ring 1 at RETRY 0. The ring      S pass        S pass
                     ends stopped and disabled in every trial. A refused write
                     leaves PRIORITY 0 and sets PROG_ERROR[1], and a taken write
                     sets PRIORITY 5 and leaves PROG_ERROR clear
@@ -710,7 +711,8 @@ the engine reset began, so its whole outcome must be in place by the first
 access after STATUS shows the engine in service. A later read may be made in
 the drain or removed by the clear, and the two cannot be told apart at the
 ports, so such a trial must show either the whole outcome or none of it. The
-row of ``ecc_drain`` gives seed 1 on the RTL of 781b6f6.
+row of ``ecc_drain`` gives seed 1 on the RTL of 781b6f6, where it also passed
+at seeds 2 and 3 and four-state from X in the team simulator on both builds.
 
 =================  ==============================================================  ============  ============
 Test               Checks                                                          Small         Large
