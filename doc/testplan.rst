@@ -553,10 +553,21 @@ on both builds, ``meet_timer`` passed and ``meet_watchdog`` and
 ``meet_descbase`` failed, because that RTL had neither the DESC_BASE refusal
 nor the registered watchdog trip that the specification now states.
 
+Every register access that a test places on a given clock edge goes through
+the placed access of the testbench's APB host, which fails the test when the
+setup phase does not begin on that edge, so that an access held up by another
+one cannot move a sweep unnoticed. Besides the test itself, only the record
+consumer of the testbench uses the bus in these tests. It is off in every test
+that places an access, and ``meet_watchdog`` pauses it before its placed
+writes. The rows of ``meet_timer``, ``meet_rw1c``, ``meet_reset_access``,
+``meet_engreset_safe`` and ``meet_stop_sweep``, whose accesses now go through
+it, give seed 1 on the RTL of 781b6f6. These five tests also passed four-state
+from X in the team simulator on both builds.
+
 ==================  ==============================================================  ============  ============
 Test                Checks                                                          Small         Large
 ==================  ==============================================================  ============  ============
-meet_timer          Writes placed on the expiry cycle of the self-test timer and    V pass,       V pass,
+meet_timer          Writes placed on the expiry cycle of the self-test timer and    V pass,       V not run,
                     one or two cycles either side: ENABLE cleared, ST_INTERVAL, an  S pass        S pass
                     ST_OVERRUN clear, an ST_SHAPE write, CANCEL and TRIGGER.
                     PENDING, ST_OVERRUN, ST_SHAPE and PROG_ERROR[5] as the table
@@ -572,7 +583,7 @@ meet_timer          Writes placed on the expiry cycle of the self-test timer and
                     a 5,000-cycle codebook read make a self-test pending and add
                     one to ST_OVERRUN, and the clear keeps the pending self-test,
                     ST_OVERRUN, ST_INTERVAL and the timer's phase
-meet_rw1c           Clears swept against a new event on the same bit: IRQ_STATUS    V pass,       V pass,
+meet_rw1c           Clears swept against a new event on the same bit: IRQ_STATUS    V pass,       V not run,
                     done bit 0 against the completion of a held record write, and   S pass        S pass
                     FAULT_STATUS and ALIVE_STATUS against an alive stall. Every
                     event sets the bit, ``irq_done_o`` falls only when the bit is
@@ -582,7 +593,7 @@ meet_alive          On every source at WIN_MAX 100, a strobe at WIN_MAX passes a
                     a repeated count at WIN_MAX + 1 gives the expiry alone. The     S pass        S pass
                     next strobe arms without a check, and a repeat after it is a
                     stall. FAULT_STATUS holds the stall and expiry sources
-meet_reset_access   A write of RETRY, IRQ_ENABLE or ST_EXP_SIG, and a read of ID,   V pass,       V pass,
+meet_reset_access   A write of RETRY, IRQ_ENABLE or ST_EXP_SIG, and a read of ID,   V pass,       V not run,
                     started in each of the first five cycles after the release of   S pass        S pass
                     ``rst_ni``. Each completes without ``pslverr``, the written
                     value reads back, and ID reads its reset value
@@ -602,7 +613,7 @@ meet_engreset       In the drain of an engine reset, held by a 3,000-cycle read:
                     object when the engine reset is written is dropped and leaves
                     bank 1 INVALID. Bank 1 is then reloaded and used by one job
                     per ring, with no stray AXI beat source
-meet_engreset_safe  A class-2 alive stall swept across the end of an engine reset   V pass,       V pass,
+meet_engreset_safe  A class-2 alive stall swept across the end of an engine reset   V pass,       V not run,
                     of an idle engine, from 16 cycles before the first STATUS read  S pass        S pass
                     that shows IN_SERVICE to 8 cycles after it. The stall bit is
                     set in every trial, and the safe state remains after the
@@ -613,7 +624,7 @@ meet_stop           A RING_CTRL write that sets ENABLE on a ring stopped at RETR
                     A write that clears ENABLE is taken with its PRIORITY. The
                     DESC_CONS write of the recovery clears STOPPED so that the
                     ring can be enabled, and the engine reset clears it as well
-meet_stop_sweep     A RING_CTRL write of ENABLE with PRIORITY 5 swept across the    V pass,       V pass,
+meet_stop_sweep     A RING_CTRL write of ENABLE with PRIORITY 5 swept across the    V pass,       V not run,
                     failed record write that stops ring 1 at RETRY 0. The ring      S pass        S pass
                     ends stopped and disabled in every trial. A refused write
                     leaves PRIORITY 0 and sets PROG_ERROR[1], and a taken write
@@ -733,10 +744,14 @@ sweeps, V from the coverage build of ``make test``.
 
 The ``ecc_drain`` test assumes that a job already past admission runs on
 through the drain of an engine reset, because the specification stops only
-admission, bus requests and record starts until the clear. A codebook read of
-a job that the clear removes earlier cannot be told at the ports from a read
-that was never made, so the sweep requires the count only from the second
-cycle after the read.
+admission, bus requests and record starts until the clear. A read made on the
+clock edge of the engine-reset write's ``pready`` or earlier was made before
+the engine reset began, so its whole outcome must be in place by the first
+access after STATUS shows the engine in service. A later read may be made in
+the drain or removed by the clear, and the two cannot be told apart at the
+ports, so such a trial must show either the whole outcome or none of it. The
+row of ``ecc_drain`` gives seed 1 on the RTL of 781b6f6, where it also passed
+at seeds 2 and 3 and four-state from X in the team simulator on both builds.
 
 =================  ==============================================================  ============  ============
 Test               Checks                                                          Small         Large
@@ -791,19 +806,26 @@ own_alive_hang     OWN_ALIVE 500 and WATCHDOG 3,000, one descriptor read held an
                    is released, the next step comes 500 to 516 cycles after the
                    first R beat with the held value plus one, later steps every
                    500 cycles, SAFE_STATUS[1] clears and the job's record is good
-ecc_drain          A single flip and then a double flip in codeword 1 of bank 0,   V pass,       V pass,
+ecc_drain          A single flip and then a double flip in codeword 1 of bank 0,   V pass,       V not run,
                    read by a job whose match pass falls in an engine reset held    S pass        S pass
                    open by a 4,000-cycle descriptor read: ECC_CORR or ECC_UNCORR
                    reads 1, ECC_LAST names the word, the ECC source is set, no
                    record is written in the drain, and the double flip leaves
-                   bank 0 INVALID. With fixed bus timing, bisection on the cycle
-                   of a flip finds when a repeated job reads its middle codeword,
-                   and an engine reset is written from 12 cycles before that read
-                   to 6 after. ECC_CORR must read 1 from 2 cycles after the read
-                   on, and once a reset offset counts the read every later one
-                   must. A double flip with the engine reset 2 cycles after the
-                   read sets ECC_UNCORR, ECC_LAST and the source, and bank 0
-                   reads INVALID
+                   bank 0 INVALID. With fixed bus timing, bisection on the edge
+                   of a flip finds the edge on which a repeated job reads its
+                   middle codeword. The engine-reset write is then placed with
+                   its ``pready`` on every edge from 12 before that read to 8
+                   after it, once with a single and once with a double flip. From
+                   the edge of the read on, ECC_CORR or ECC_UNCORR reads 1,
+                   ECC_LAST names the word, the corrected or uncorrectable source
+                   is set, a double flip leaves bank 0 INVALID, the first access
+                   after IN_SERVICE returns already sees the count or the bank
+                   state, and no record is written. Before that edge a trial
+                   shows all of this or none of it, and once a placement counts
+                   the read every later one does. With the RTL hunks of e3e1522
+                   reverted in a copy, the test fails for ``pready`` on the edge
+                   of the read and on the edge after it, on both builds in the
+                   team simulator
 =================  ==============================================================  ============  ============
 
 Random test
