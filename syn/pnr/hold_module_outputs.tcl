@@ -1,8 +1,8 @@
-# Dead logic removal at floorplan sees through the ports of the kept modules and takes the drivers
-# of output bits that no other unit reads, so that a unit no longer matches its RTL alone. Those
-# nets and their drivers are held until the end of floorplan.
+# Dead logic removal sees through the ports of the kept modules and takes the drivers of output
+# bits that no other unit reads, so that a unit no longer matches its RTL alone. The nets at the
+# outputs and their drivers are held through floorplan, and those of unread outputs to the end.
 source [file join [file dirname [info script]] module_outputs.tcl]
-set nets [module_output_nets]
+set nets [concat [module_output_nets read] [module_output_nets unread]]
 set drivers [module_output_drivers $nets]
 if {[llength $nets] > 0} {
   set_dont_touch $nets
