@@ -326,8 +326,10 @@ a failing test. Each was fixed and got its test.
      - medium
      - hd_axi issues no new address on the safety unit's enter condition, in
        the cycle before the safe state.
-     - ``safe_entry_read``, ``safe_entry_write``, ``unit-axi``, the bus
-       protocol checker of the testbench
+     - ``review_safe_accept`` (which fails on a copy that issues on the enter
+       condition, where ``safe_entry_read`` and ``safe_entry_write`` passed
+       on that copy before their sweeps), ``unit-axi``, the bus protocol
+       checker of the testbench
    * - RD4
      - After a stage-watchdog hang the own alive counter stayed held when the
        stage moved again, until an engine reset, which the specification did

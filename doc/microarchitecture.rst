@@ -357,8 +357,9 @@ scene. The emulation also reproduces every index miss of the accuracy runs at
 seeds 1 and 5 of the small build (the classifier below), and it predicts no
 miss at seed 1 of the large build, where the RTL has none. Its QR gives the
 same r_kk and kept rows of Q^H as the model of the QR unit test on the 298
-fault-free bases of that test's seed-1 cases of both builds. No make target
-repeats these comparisons. They were run by hand.
+fault-free bases of that test's seed-1 cases of both builds, before the cases
+at RANK_FLOOR and the rank threshold were added. No make target repeats these
+comparisons. They were run by hand.
 
 Word length
 ~~~~~~~~~~~

@@ -131,13 +131,14 @@ the two figures. Every other test prints them over its own scenes.
 Tests
 -----
 
-The status columns of every table in this plan give the result at seed 1 on
-the RTL of 53d3d81, which differs from that of 781b6f6 only by an elaboration
-check of the codeword width. V is Verilator, from the run of ``.ci/run`` on
-53d3d81, in which all 147 runs of ``make test`` passed. S is the team
-simulator (``make test-x`` and ``make test-random-start``), run on 781b6f6,
-where every top-level test of both builds passed in both runs (see Running the
-tests).
+The status columns of every table in this plan give the result at seed 1. V
+is Verilator, from the run of ``.ci/run`` on 669407b (the RTL of eac9a8d), in
+which all 154 runs of ``make test`` passed. S is the team simulator (``make
+test-x`` and ``make test-random-start``), run on 781b6f6, where every
+top-level test of both builds passed in both runs (see Running the tests),
+and test by test on later RTL for the tests that were added or changed after
+it, as their sections state. The RTL of eac9a8d differs from that of 781b6f6
+only by the reset value of ADMIT_WINDOW in the large build.
 
 ==========  ==================================================================  ======================  ============  ============
 Test        Checks                                                              Covers                  Small         Large
@@ -222,7 +223,7 @@ latency\_   Two target jobs on two rings admitted back to back from idle,       
 pair        reads of 400 cycles for the first and 100 for the second, write                             S pass
             back-pressure: each job at most 3,000 cycles from its last
             snapshot beat to its last record beat (see Latency test)
-latency\_   ``latency_pair`` and two streams from idle with every record write  Latency, use case 1,    not listed    V not run,
+latency\_   ``latency_pair`` and two streams from idle with every record write  Latency, use case 1,    not listed    V pass,
 wbp         held 50 cycles on its address or a data beat, and B responses       DR9, DR15                             S pass
             after up to 400 cycles: every job at most 3,000 cycles, one record
             each in ring order (see Latency test)
@@ -567,7 +568,7 @@ from X in the team simulator on both builds.
 ==================  ==============================================================  ============  ============
 Test                Checks                                                          Small         Large
 ==================  ==============================================================  ============  ============
-meet_timer          Writes placed on the expiry cycle of the self-test timer and    V pass,       V not run,
+meet_timer          Writes placed on the expiry cycle of the self-test timer and    V pass,       V pass,
                     one or two cycles either side: ENABLE cleared, ST_INTERVAL, an  S pass        S pass
                     ST_OVERRUN clear, an ST_SHAPE write, CANCEL and TRIGGER.
                     PENDING, ST_OVERRUN, ST_SHAPE and PROG_ERROR[5] as the table
@@ -583,7 +584,7 @@ meet_timer          Writes placed on the expiry cycle of the self-test timer and
                     a 5,000-cycle codebook read make a self-test pending and add
                     one to ST_OVERRUN, and the clear keeps the pending self-test,
                     ST_OVERRUN, ST_INTERVAL and the timer's phase
-meet_rw1c           Clears swept against a new event on the same bit: IRQ_STATUS    V pass,       V not run,
+meet_rw1c           Clears swept against a new event on the same bit: IRQ_STATUS    V pass,       V pass,
                     done bit 0 against the completion of a held record write, and   S pass        S pass
                     FAULT_STATUS and ALIVE_STATUS against an alive stall. Every
                     event sets the bit, ``irq_done_o`` falls only when the bit is
@@ -593,7 +594,7 @@ meet_alive          On every source at WIN_MAX 100, a strobe at WIN_MAX passes a
                     a repeated count at WIN_MAX + 1 gives the expiry alone. The     S pass        S pass
                     next strobe arms without a check, and a repeat after it is a
                     stall. FAULT_STATUS holds the stall and expiry sources
-meet_reset_access   A write of RETRY, IRQ_ENABLE or ST_EXP_SIG, and a read of ID,   V pass,       V not run,
+meet_reset_access   A write of RETRY, IRQ_ENABLE or ST_EXP_SIG, and a read of ID,   V pass,       V pass,
                     started in each of the first five cycles after the release of   S pass        S pass
                     ``rst_ni``. Each completes without ``pslverr``, the written
                     value reads back, and ID reads its reset value
@@ -613,7 +614,7 @@ meet_engreset       In the drain of an engine reset, held by a 3,000-cycle read:
                     object when the engine reset is written is dropped and leaves
                     bank 1 INVALID. Bank 1 is then reloaded and used by one job
                     per ring, with no stray AXI beat source
-meet_engreset_safe  A class-2 alive stall swept across the end of an engine reset   V pass,       V not run,
+meet_engreset_safe  A class-2 alive stall swept across the end of an engine reset   V pass,       V pass,
                     of an idle engine, from 16 cycles before the first STATUS read  S pass        S pass
                     that shows IN_SERVICE to 8 cycles after it. The stall bit is
                     set in every trial, and the safe state remains after the
@@ -624,7 +625,7 @@ meet_stop           A RING_CTRL write that sets ENABLE on a ring stopped at RETR
                     A write that clears ENABLE is taken with its PRIORITY. The
                     DESC_CONS write of the recovery clears STOPPED so that the
                     ring can be enabled, and the engine reset clears it as well
-meet_stop_sweep     A RING_CTRL write of ENABLE with PRIORITY 5 swept across the    V pass,       V not run,
+meet_stop_sweep     A RING_CTRL write of ENABLE with PRIORITY 5 swept across the    V pass,       V pass,
                     failed record write that stops ring 1 at RETRY 0. The ring      S pass        S pass
                     ends stopped and disabled in every trial. A refused write
                     leaves PRIORITY 0 and sets PROG_ERROR[1], and a taken write
@@ -756,7 +757,7 @@ at seeds 2 and 3 and four-state from X in the team simulator on both builds.
 =================  ==============================================================  ============  ============
 Test               Checks                                                          Small         Large
 =================  ==============================================================  ============  ============
-safe_entry_write   One job on ring 0 with fixed bus timing (every ready high,      V pass,       V not run,
+safe_entry_write   One job on ring 0 with fixed bus timing (every ready high,      V pass,       V pass,
                    reads of 200 cycles), its DESC_PROD write set up at a planned   S pass        S pass
                    edge. A calibration run gives the cycle of every bus event
                    after that edge. Each later run holds one transfer of the
@@ -780,7 +781,7 @@ safe_entry_write   One job on ring 0 with fixed bus timing (every ready high,   
                    valid is high and no W burst lacks its AW. An engine reset
                    leaves the safe state, and the recovery gives one good record
                    per job
-safe_entry_read    As ``safe_entry_write``, with the windows of the job's reads:   V pass,       V not run,
+safe_entry_read    As ``safe_entry_write``, with the windows of the job's reads:   V pass,       V pass,
                    its descriptor AR held for 4 cycles of valid, and the wait for  S pass        S pass
                    each descriptor beat after the first and for beats 1 and 8 (or
                    the last but one) of the first snapshot burst, each beat sent
@@ -806,7 +807,7 @@ own_alive_hang     OWN_ALIVE 500 and WATCHDOG 3,000, one descriptor read held an
                    is released, the next step comes 500 to 516 cycles after the
                    first R beat with the held value plus one, later steps every
                    500 cycles, SAFE_STATUS[1] clears and the job's record is good
-ecc_drain          A single flip and then a double flip in codeword 1 of bank 0,   V pass,       V not run,
+ecc_drain          A single flip and then a double flip in codeword 1 of bank 0,   V pass,       V pass,
                    read by a job whose match pass falls in an engine reset held    S pass        S pass
                    open by a 4,000-cycle descriptor read: ECC_CORR or ECC_UNCORR
                    reads 1, ECC_LAST names the word, the ECC source is set, no
