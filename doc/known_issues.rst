@@ -21,31 +21,15 @@ Missed targets
 
    * - Target
      - Best figure and reason
-   * - Layout sign-off (``make pnr``), small build
-     - The small build whole has no layout sign-off. Its third layout, from
-       ad62098 with the score RAMs' pin edges aligned to the M5 tracks and
-       the rows in front of them cut, routed every net with no DRC violation,
-       with setup slack +287 ps (WC) and +1,089 ps (BC) and hold slack +50 ps
-       and +19 ps. The equivalence proof of that routed netlist gave no
-       verdict in two runs of 34 and 39 minutes, both stopped before their
-       budget ran out, and the first layout's proof gave none in 47 minutes.
-       The layout is also of the RTL before the last fixes of hd_jobs, hd_cb,
-       hd_alive, hd_axi and hd_e2e. The small build's units are now kept
-       apart through synthesis and layout and proved one at a time. The
-       first layout on that path routed clean, but eight of its twelve
-       proofs were refused, because dead logic removal left unread output
-       bits of the units undriven. The flow now holds those drivers, but no
-       layout of the small build has run with it (``syn/README.rst``). The second layout failed
-       detailed routing at the pins of a score RAM, which the third layout's
-       cure mends (``syn/README.rst``). Every unit of the large build passed
-       on the RTL of its layout, but the units changed since then (hd_jobs,
-       hd_axi, hd_e2e, hd_cb, hd_match, hd_safety, hd_alive, hd_qr and
-       hd_cov) were not laid out again on the RTL of this version.
    * - Synthesis of the small build with its units kept apart (``make synth``)
      - With its units kept as modules for the proof, the small build misses
-       the estimate by 43 ps on the gain correction of hd_qr, inside the
-       150 ps held back for wires, on the RTL of 58ac3b5. Built flat it met
-       the clock by 31 ps. Not run again on the RTL of this version.
+       the estimate with 150 ps held back for wires by 63 ps on the products
+       of hd_match (RTL of 781b6f6), and earlier by 43 ps on the gain
+       correction of hd_qr (RTL of 58ac3b5). The same products meet the
+       estimate by 9 ps in hd_match alone, and the large build whole meets it
+       by 3 ps. The miss lies inside the 150 ps held back, and the small
+       build's layout meets setup with +197 ps at WC on the routed wires
+       (``syn/README.rst``).
 
 Weaknesses
 ----------
@@ -59,25 +43,25 @@ Weaknesses
    * - Team simulator
      - ``make test-x`` and ``make test-random-start`` run the top-level
        tests in the team simulator outside CI, four-state from X and two-state
-       from a random start state. The unit testbenches run there by hand only.
-       Every top-level test of both builds passed from X except the listed
-       ``accuracy`` runs, with the measurement tests at 2,000 jobs, on the
-       RTL before the tests and fixes of the ``meet_*``, ``review_*`` and
-       ``random_full`` groups, and no unknown value reached a control output,
-       an accepted AXI or APB beat or a completed read. ``make
-       test-random-start`` was not run on that RTL. The team simulator did
-       not report a design assertion that Verilator reported (the watchdog
-       count bound, since rewritten), so a pass there does not show that
-       every assertion held.
+       from a random start state, and every top-level test of both builds
+       passed in both on the RTL of 781b6f6, with the measurement tests at
+       2,000 jobs. The tests added after that run (``latency_wbp``,
+       ``review_safe_accept``, ``review_bus_bound``, ``review_desc_drop``)
+       and the sweeps added to ``safe_entry_write``, ``safe_entry_read``,
+       ``ecc_drain`` and five ``meet_*`` tests ran there test by test, not in
+       a whole run of either target. The unit testbenches run there by hand
+       only. The team simulator did not report a design assertion that
+       Verilator reported (the watchdog count bound, since rewritten), so a
+       pass there does not show that every assertion held.
    * - Gate-level test
      - ``make gate`` runs ``frame``, ``smoke``, ``reset``, ``e2e``,
        ``alive``, ``safe`` and the eleven ``ctrl_*`` tests on the small
-       build's netlist, outside CI, and all 17 passed on the netlist of the
-       RTL before the ``meet_*`` and ``review_*`` fixes. It leaves out the
-       design's assertions, the formal checkers bound into the units and the
-       codebook backdoor, so ``reload``, ``selftest`` and ``corner`` cannot run
-       on the netlist, and the other top-level tests were not run there. The
-       large build's netlist is not simulated.
+       build's netlist, outside CI, and all 17 passed on the netlist of
+       781b6f6. It leaves out the design's assertions, the formal checkers
+       bound into the units and the codebook backdoor, so ``reload``,
+       ``selftest`` and ``corner`` cannot run on the netlist, and the other
+       top-level tests were not run there. The large build's netlist is not
+       simulated.
    * - Planted faults
      - Rows M22 and M39 are waived with their reasons in
        ``dv/mutants/waived.tsv``, the most the table allows. Both are
@@ -95,30 +79,50 @@ Weaknesses
        two wraps of one ring of two entries at a time (30 cycles), and all
        four rings for 20 cycles. An unbounded proof did not converge.
    * - Timing
-     - Synthesis figures are estimates before layout. With 150 ps held back
-       for wires, the whole builds meet 450 MHz by 31 ps (small) and 3 ps
-       (large) on the RTL before the 27-bit QR word, and hd_qr alone by
-       47 ps and hd_cov by 1 ps with it (``make synth``, ``make
-       synth-unit``). Synthesis trades spare time for area, so these
-       say that the clock is met and little about margin, and its estimate
-       moves by tens of picoseconds with changes elsewhere in the design.
-       The adders on the latest paths (micro-rotations, the complex sums,
-       lane tree and accumulators of hd_match) are built from a split adder
-       cell because a plain sum of that width became one ripple chain.
+     - Synthesis figures are estimates before layout. Synthesis trades spare
+       time for area, so a slack of a few picoseconds says that the clock is
+       met and little about margin, and its estimate moves by tens of
+       picoseconds with changes elsewhere in the design. hd_cov meets it by
+       1 ps and hd_jobs by 0 ps alone (``make synth-unit``). The adders on
+       the latest paths (micro-rotations, the complex sums, lane tree and
+       accumulators of hd_match) are built from a split adder cell because a
+       plain sum of that width became one ripple chain.
+   * - Cross-unit paths
+     - hd_axi stops issuing on the enter condition of hd_safety, which is
+       combinational from the fault inputs of hd_safety to the issue enables
+       of hd_axi, and the idle output of hd_cb is combinational into the
+       engine-reset state of hd_jobs. The unit-by-unit layouts of the large
+       build do not time them. Synthesis of the large build whole (RTL of
+       781b6f6) gave them +283 ps and +1,313 ps with ideal clocks, and the
+       small build's layout times them with its routed wires.
    * - 27-bit QR word
-     - The layouts of hd_qr and hd_cov are of the 24-bit RTL, the whole
-       builds were not synthesized with it, and hd_cov meets 450 MHz in
-       synthesis by 1 ps. Its top-level tests ran in Verilator (``.ci/run``)
-       and from a random start state in the team simulator, but not
-       four-state from X. In the emulation the worst offset error of one
-       word varies by up to a factor of two between neighbouring
-       micro-rotation counts, so the margin to 0.05 step rests on six tuning
-       runs and four held-out runs.
+     - In the emulation the worst offset error of one word varies by up to a
+       factor of two between neighbouring micro-rotation counts, so the
+       margin to 0.05 step rests on six tuning runs and four held-out runs.
+   * - RANK_FLOOR reset value
+     - RANK_FLOOR resets to 0x14, twice the largest rounding residue of an
+       exactly dependent column in the seed-1 cases of the QR unit test (10).
+       At seed 4 that test's model finds a residue of 12 and refuses to run
+       (``bash dv/unit/qr/run.sh large 4``), and a basis searched for a large
+       residue (N = 16, Kb = 2, one column the negative of the other, entries
+       near full scale at 45 degrees) gave r_11 = 19 in the RTL and the
+       model. That column is still dropped, but a residue of 20 or more
+       would report a dependent column as valid, with no low-rank flag. CI
+       runs seed 1 only. The host can raise the floor, and the reset value
+       was not changed in this version.
+   * - House rules
+     - hd_cov puts an ``if`` or ``for`` and its statement on one line in 17
+       places and uses a literal 8-bit shift width in five, hd_qr_shadow
+       uses literal 16-bit ratio widths where hd_pkg names ``RatioW``,
+       hd_axi_age writes its wrap limit as ``2'd2``, and some flags of
+       hd_cov's pipeline are not reset (valid bits that are reset qualify
+       them, and the four-state runs show no unknown value). These were
+       found by reading and not changed, because the layouts were made from
+       this RTL.
    * - hd_e2e verdict
      - The verdict comes 7 cycles after an object's last beat, against 5 in the
        planned cycle budget, because it waits for the object's landing
-       words.
-       The large-build latency still meets its target.
+       words. The large-build latency still meets its target.
    * - hd_cond slot hold
      - hd_cond keeps its staging slot until its last second-pass read, about
        360 cycles per job in the large build against 64 to 128 in the budget.
@@ -134,10 +138,10 @@ Weaknesses
        drain and in the safe state.
    * - Throughput margin
      - The match engine is busy every cycle at the target sizes, so both
-       builds run exactly at their targets with no margin: 256.000 (small)
-       and 512.000 (large) cycles per record at seeds 1 to 3 (``make test``,
-       test ``throughput``, and ``make throughput SEED=2`` and ``SEED=3``). Any stall
-       of the match engine shows directly in the rate.
+       builds run exactly at their targets with no margin: 256.0000 to
+       256.0001 (small) and 511.9999 to 512.0001 (large) cycles per record at
+       seeds 1 to 3 (test ``throughput``). Any stall of the match engine shows
+       directly in the rate.
    * - Random test
      - ``random`` and ``random_full`` check angles only of jobs whose scene
        has a model expectation. ``random_full`` runs the self-test on bank 0
@@ -158,21 +162,15 @@ Weaknesses
        dropped. RING_STATUS shows such a read only once its descriptor lands,
        and a dropped read not at all, so the host learns of it from the
        refusal.
-   * - Safe-state issue path
-     - hd_axi stops issuing in the cycle before the safe state on the enter
-       condition of hd_safety, which is combinational from the fault inputs
-       of hd_safety to the issue enables of hd_axi. Synthesis of the whole
-       design was not run on this RTL, so the slack of that path is not
-       known.
    * - Admission window
      - The match backlog that holds a fetch back is a prediction: every job
        is taken to need the configured front-end fill, and the backlog falls
        by one every cycle whether or not the match engine moves. A match
        engine held up by write back-pressure is therefore not seen, and only
-       the credit bounds the latency then. In ``latency_pair`` the window
-       leaves 44 cycles of the 3,000-cycle target (2,956 at worst, team
-       simulator, seed 1).
-   * - Bus timeout stamp
-     - The unit test crosses one wrap of the 24-bit stamp. An age spanning
-       two wraps (more than 2^24 cycles), where the wrap count saturates, is
-       covered by reasoning only, because no test runs that long.
+       the credit bounds the latency then. With the window's reset value of
+       2,100 cycles the latency is at most 2,856 cycles in ``latency_pair``
+       and 2,908 in ``latency_wbp``, whose record writes are each held 50
+       cycles (team simulator, seed 1). At most four record writes wait for
+       their B responses over all rings, so B responses later than about
+       2,000 cycles hold later records back (18,356 cycles at 6,000-cycle
+       B responses, ``latency_wbp`` with ``+RESPONSE_DELAY``).

@@ -95,109 +95,97 @@ simulator's compiles and the equivalence proofs take their jobs from the same
 budget. The four testbenches are compiled first, while lint, elab, the formal
 proofs, the planted faults and the unit tests run beside the compiles, and
 each top-level test starts, the longest first, once its testbench is built.
-A run of `.ci/run` on a clean clone took 39 minutes on eight cores with this
-order. Each step
-writes its log under `build/` (`build/logs/test` for the tests), and `make ci`
-closes with one line per check and the report of any check that failed.
-`make test/NAME` runs one test of the report's list (`make test/smoke-small`)
-and fails with it. The tools used for each step and their versions are listed in
-`tools/README.rst`.
+A run of `.ci/run` on a clean clone took 32 minutes on eight otherwise idle
+cores (53d3d81) and 46 minutes on eight cores that also ran a layout
+(669407b). Each step writes its log under `build/` (`build/logs/test` for
+the tests), and `make ci` closes with one line per check and the report of
+any check that failed. `make test/NAME` runs one test of the report's list
+(`make test/smoke-small`) and fails with it. The tools used for each step and
+their versions are listed in `tools/README.rst`.
 
 ## Version 1.0
 
 The ID register reads version 1.0, and every feature of the requirements is
-built. The release sign-off is not complete (`doc/known_issues.rst`). The
-large build's units were laid out and proved on earlier RTL, and the units
-changed since then were not laid out again. The small build's fourth layout,
-of the RTL before the changes below, routes every net with no DRC violation
-and no negative slack at either corner, and its proof now runs unit by unit,
-but only 4 of its 12 unit proofs passed in that run (`syn/README.rst`). The
-QR array works on 27-bit words with 24 micro-rotations where the requirements
-name 20-bit CORDIC cells, because neither 20-bit nor 24-bit words reach the
-accuracy target (numeric precision section of `doc/microarchitecture.rst`).
+built. The QR array works on 27-bit words with 24 micro-rotations where the
+requirements name 20-bit CORDIC cells, because neither 20-bit nor 24-bit
+words reach the accuracy target (numeric precision section of
+`doc/microarchitecture.rst`). Both builds are signed off on the release RTL.
+The small build is laid out whole and the large build unit by unit, every top
+routed with no DRC violation and no negative slack at either corner, and
+every routed netlist was proved equal to its RTL (`syn/README.rst`). The
+small build misses the synthesis estimate with the 150 ps held back by 63 ps.
+Open points are listed in `doc/known_issues.rst`.
 
 The changes since the previous state of the repository:
 
-- The basis and QR words are 27 bits with 24 micro-rotations, chosen in the
-  emulation on tuning seeds so that the worst offset error stays under half
-  the target. Both accuracy targets are met, also at the held-out seeds.
-  RANK_FLOOR resets to 0x14 by its residue rule.
-- Admission holds a fetch until its predicted match start lies within a
-  window (ADMIT_WINDOW), because two jobs admitted back to back from idle
-  missed the latency target with the longer QR array.
-- In the safe state no new AXI address is presented from its first cycle,
-  and accepted writes complete their bursts. A bus timeout (source 21,
-  BUS_TIMEOUT) ages the oldest read and the oldest write, also while other
-  transactions move.
-- The own alive counter resumes once a stage-watchdog hang ends.
-- A descriptor read dropped by DESC_CONS lands without its stream checks, and
-  DESC_BASE is refused while the ring is enabled or has a descriptor read
-  outstanding. The ring-state refusals are decided once in hd_jobs_regs.
-- A skip count brought to SKIP_LIMIT by a committing one-beat object now
-  raises the resync source.
-- The engine clear also waits for the codebook reads in the SECDED decoders,
-  so every read is counted and an uncorrectable word invalidates its bank.
-- New tests: `safe_entry_write`, `safe_entry_read`, `bus_timeout`,
-  `own_alive_hang`, `ecc_drain`, `meet_descbase` and `latency_pair`, a bus
-  protocol checker in every top-level test, exact resync and ECC outcomes in
-  `random` and `random_full`, and sharper `ctrl_watchdog`, `ctrl_retry`,
-  `ctrl_alive`, `meet_watchdog` and `meet_timer`. Planted faults M46 to M51
-  cover the changed lines.
+- The large build's admission window resets to 2,100 cycles (was 2,200), so
+  a record write held 50 cycles on the bus keeps the latency target. The
+  specification states the write back-pressure that the latency target
+  allows and that at most four record writes wait for their B responses.
+- A build whose codewords span more than two match words is refused at
+  elaboration, because the admission backlog does not predict it.
+- New tests: `latency_wbp` (latency with every record write held 50
+  cycles), `review_safe_accept`, `review_bus_bound` and `review_desc_drop`,
+  and a unit case of the bus timeout across four stamp wraps. The safe-entry
+  tests now enter the safe state at every cycle of each held transfer,
+  `ecc_drain` places the engine reset on every edge around the read of the
+  flipped codeword and fails on the design without the decoder wait, and the
+  APB host fails a placed access that does not begin on its edge. The QR unit
+  test checks r_kk at and one below RANK_FLOOR and the rank threshold.
+- Layout: the outputs of the small build's kept units and their drivers are
+  held through floorplan, unread and constant ones to the end, and the tops
+  that hold the score RAMs take a wider macro halo across the RAMs' pin
+  edges, with left-facing RAMs mirrored.
+- Release sign-off on the release RTL: synthesis of both builds, layouts of
+  the small build whole and of every unit of the large build with their
+  proofs, the gate-level tests and the team-simulator runs.
 
 ## Measured results
 
-Figures from this repository, each with the make target that measured it.
-Tests are run in Verilator at seed 1 unless the row says otherwise. The
-targets are those of the requirements.
+Figures from this repository, each with the make target that measured it and
+the RTL commit it was measured on. The targets are those of the
+requirements. The RTL of 781b6f6 and that of eac9a8d differ only by the reset
+value of ADMIT_WINDOW in the large build (2,200 and 2,100 cycles).
 
-| Figure | Target | Small build | Large build | Make target |
+| Figure | Target | Small build | Large build | Make target, RTL |
 |---|---|---|---|---|
-| Cycles per record, 2,000 jobs, reads of 100 to 400 cycles, write back-pressure, seeds 1 / 2 / 3, team simulator | 256 small, 512 large | 256.0000 / 255.9999 / 255.9999 | 512.0001 / 511.9999 / 512.0001 | `make random-start/throughput-small` and `-large`, other seeds by `SEED=n dv/run.sh` |
-| Worst latency, last snapshot beat to last record beat (cycles), seeds 1 / 2 / 3, team simulator | 3,000 (large) | 1,573 / 1,554 / 1,566 | 2,639 / 2,873 / 2,660 | same runs |
-| Latency of the second of two jobs admitted back to back from idle (reads of 400 and 100 cycles), worst of 6 pairs, team simulator | 3,000 (large) | no target | 2,956 | `make random-start/latency_pair-large` |
-| Cycles per record with the self-test every 1 ms (450,000 cycles), team simulator | within 1% of the above | 256.0818 (+0.03%) | 512.5435 (+0.11%) | `make random-start/throughput_st-small` and `-large` |
-| Qualifying scenes with the model's peak indices, 2,000 scenes, seed 1, team simulator | 99% | 99.9% (1,024 of 1,025) | 100% (698 of 698) | `make random-start/accuracy-small` and `-large` |
-| The same at the held-out seeds 4 / 5, team simulator | 99% | 100% (1,015 of 1,015) / 99.9% (1,002 of 1,003) | 100% (697 of 697) / 100% (690 of 690) | `SEED=4` and `SEED=5` by `dv/run.sh` |
-| Matched offsets within 0.05 grid step, seeds 1 / 4 / 5, team simulator | all | 3,074 / 3,045 / 3,008, all of them | 2,792 / 2,788 / 2,760, all of them | same runs |
-| Cycles from the offending beat to the fault pair, worst of the measured faults | 32 | 11 | 10 | `make test` (`e2e`, `stray`) |
-| QR initiation interval (cycles per basis) | 256 small, 512 large | 216 | 432 | `make test` (`unit-qr`) |
-| Line and branch coverage of the RTL, top-level tests | 90% each | 98.1% lines, 95.9% branches | 98.1% lines, 96.1% branches | `make coverage` |
-| Cover points of the test plan hit | all | 41 of 41 in each build | | `make coverage` |
-| Formal proofs (small build) | all pass | 22 of 22 proof tasks, the wrap witness failing as it must | | `make formal` |
-| Planted faults | all caught, at most 2 waived | 40 killed, 5 proved equivalent, 2 waived (47 rows) | | `make mutants` |
-| Setup slack at 450 MHz with 150 ps held back for wires, synthesis estimate (ps), RTL before this version's fixes | 0 or more | -43 with the units kept apart for the proof (+31 flat) | +3 (units alone on the 27-bit QR word: `hd_qr` +47, `hd_cov` +1; `hd_match` +19 earlier) | `make synth`, `make synth-unit` |
-| Top-level tests four-state from X in the team simulator, on the RTL of ad62098 | all pass | every test but `accuracy` (offset target) | every test but `accuracy` (offset target) | `make test-x` |
-| Top-level tests from a random start state in the team simulator, on the 27-bit QR word before the other fixes of this version | all pass | all but `meet_ringsize` (since fixed) | all but `meet_ringsize` (since fixed) | `make test-random-start` |
-| Gate-level tests (`frame`, `smoke`, `reset`, `e2e`, `alive`, `safe`, `ctrl_*`) on the synthesized small netlist of ad62098, four-state from X, control outputs known after reset | pass | 17 of 17 pass | not run | `make gate` |
-| Layout at the WC and BC corners: routed, no DRC, no negative setup or hold slack, routed netlist equal to the RTL | all tops | whole, fourth layout (RTL of 58ac3b5, before this version's fixes): routed with 0 DRC, setup +202 / +1,073 ps and hold +53 / +20 ps at WC / BC, 4 of 12 unit proofs passed (missed) | unit by unit on earlier RTL: 11 of 11 units pass and are proved equal; worst setup +182 / +1,001 ps and worst hold +28 / +17 ps at WC / BC | `make pnr` |
+| Cycles per record, 2,000 jobs, reads of 100 to 400 cycles, write back-pressure, Verilator seed 1 | 256 small, 512 large | 256.0001 | 512.0001 | `make test` (`throughput`), 669407b |
+| The same in the team simulator, seeds 1 / 2 / 3 | 256 small, 512 large | 256.0000 / 255.9999 / 255.9999 | 512.0001 / 512.0000 / 512.0001 | `SEED=n dv/run.sh throughput BUILD` from a random start state, eac9a8d |
+| Worst latency, last snapshot beat to last record beat (cycles), Verilator seed 1 | 3,000 (large) | 1,570 | 2,654 | `make test` (`throughput`), 669407b |
+| Latency of the second of two jobs admitted back to back from idle (reads of 400 and 100 cycles), worst of 6 pairs, team simulator | 3,000 (large) | no target | 2,856 | `make random-start/latency_pair-large`, eac9a8d |
+| Worst latency with every record write held 50 cycles, pairs and streams from idle, team simulator | 3,000 (large) | no target | 2,908 | `make random-start/latency_wbp-large`, eac9a8d |
+| Cycles per record with the self-test every 1 ms (450,000 cycles), Verilator seed 1 | within 1% of the above | 256.0818 (+0.03%) | 512.5435 (+0.11%) | `make test` (`throughput_st`), 669407b |
+| Qualifying scenes with the model's peak indices, 2,000 scenes, Verilator seed 1 | 99% | 99.9% (1,024 of 1,025) | 100% (698 of 698) | `make test` (`accuracy`), 669407b |
+| Matched offsets within 0.05 grid step, Verilator seed 1 | all | 3,074 of 3,074 | 2,792 of 2,792 | same run |
+| Peak indices at the held-out seeds 4 / 5, team simulator | 99% | 100% (1,015 of 1,015) / 99.9% (1,002 of 1,003) | 100% (697 of 697) / 100% (690 of 690) | `SEED=n dv/run.sh accuracy BUILD`, c9d20e2 |
+| Cycles from the offending beat to the fault pair, worst of the measured faults | 32 | 11 | 10 | `make test` (`e2e`, `stray`), 53d3d81 |
+| QR initiation interval (cycles per basis) | 256 small, 512 large | 216 | 432 | `make test` (`unit-qr`), 53d3d81 |
+| Line and branch coverage of the RTL, top-level tests | 90% each | 98.1% lines, 95.9% branches | 98.1% lines, 96.1% branches | `make coverage`, 669407b |
+| Cover points of the test plan hit | all | 41 of 41 in each build | | `make coverage`, 669407b |
+| Formal proofs (small build) | all pass | 22 of 22 proof tasks, the wrap witness failing as it must | | `make formal`, 669407b |
+| Planted faults | all caught, at most 2 waived | 40 killed, 5 proved equivalent, 2 waived (47 rows) | | `make mutants`, 669407b |
+| Setup slack at 450 MHz with 150 ps held back for wires, synthesis estimate (ps) | 0 or more | -63 with the units kept apart for the proof (missed) | +3 | `make synth`, 781b6f6 |
+| Top-level tests four-state from X, team simulator | all pass | 65 of 65 | 66 of 66 | `make test-x`, 781b6f6 |
+| Top-level tests from a random start state, team simulator | all pass | 65 of 65 | 66 of 66 | `make test-random-start`, 781b6f6 |
+| Gate-level tests (`frame`, `smoke`, `reset`, `e2e`, `alive`, `safe`, `ctrl_*`) on the synthesized netlist, four-state from X, control outputs known after reset | pass | 17 of 17 | not run | `make gate`, 781b6f6 |
+| Layout at the WC and BC corners: routed, no DRC, no negative setup or hold slack, routed netlist proved equal to the RTL | all tops | whole: routed with 0 DRC, setup +197 / +1,040 ps and hold +55 / +23 ps at WC / BC, 12 of 12 unit proofs proved (d4b83d9) | 11 of 11 units pass and are proved equal, worst setup +165 / +896 ps and worst hold +28 / +19 ps at WC / BC | `make pnr`, 781b6f6 for the large units but hd_jobs (eac9a8d) and hd_peak (5f2036f) |
 
-The coverage, formal and planted-fault figures, the Verilator runs of the
-measurement tests (throughput 256.0001 and 512.0000 cycles per record, worst
-latency 1,570 and 2,663 cycles, self-test cost 256.0818 and 512.5435, and
-the accuracy figures of seed 1 above) and every other test of `make test` come
-from one run of `.ci/run` on a clean clone of a2410bc, which took 39 minutes
-on eight cores. In that run lint, elab, formal and mutants passed, and 144
-tests passed and 3 failed. The unit test of hd_jobs still expected the old
-RANK_FLOOR reset value, and `meet_watchdog-large` placed its register writes
-late because the testbench's record consumer held the register bus, so the
-coverage step also failed, because it leaves out a failed test. Both tests
-were mended after the run and passed when run alone (`make test/NAME`). A
-second run of `.ci/run` on a clean clone of 53d3d81, with the mends, passed
-every check in 32 minutes, with 147 tests passing and the same coverage. The
-width of the QR word was chosen in the emulation on seeds 1 to 3 of both
-builds, and seeds 4 and 5 were held out and run once on the RTL. The
-team-simulator figures of the table were measured on the 27-bit RTL, the
-large build's throughput and latency at seeds 1 to 3 also with the admission
-window. The remaining index misses are classified in the numeric precision
+The Verilator figures and every other test of `make test` come from one run
+of `.ci/run` on a clean clone of 669407b with an empty HOME, which passed
+every check (lint, elab, formal, mutants, 154 tests passed and none failed,
+coverage) in 46 minutes on eight cores that also ran a layout and its proofs.
+Its RTL is that of eac9a8d. In that run `latency_pair` gave 2,856 cycles and
+`latency_wbp` 2,904 cycles at worst. The width of the QR word was chosen in the emulation on seeds
+1 to 3 of both builds, and seeds 4 and 5 were held out and run once on the
+RTL. The remaining index misses are classified in the numeric precision
 section of `doc/microarchitecture.rst`, and every open point is listed in
 `doc/known_issues.rst`.
 
 ## Not run
 
 `make pnr`, `make gate`, `make test-x`, `make test-random-start`, `make synth`
-and `make model` run outside CI, and none of them was run on the RTL of this
-version. The table gives the RTL of each of their last runs. The large build's
-netlist is not simulated, and the unit testbenches run in the team simulator
-by hand only. The layout flow and its results, with the RTL commit of each
-layout, are described in `syn/README.rst`, and the commands of each tool are in
-`tools/`.
+and `make model` run outside CI. `make model` was not run on this version,
+and the others were run as the table states. The large build's netlist is not
+simulated, and the unit testbenches run in the team simulator by hand only.
+The layout flow and its results, with the RTL commit of each layout, are
+described in `syn/README.rst`, and the commands of each tool are in `tools/`.
