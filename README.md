@@ -157,7 +157,7 @@ value of ADMIT_WINDOW in the large build (2,200 and 2,100 cycles).
 | Cycles per record with the self-test every 1 ms (450,000 cycles), Verilator seed 1 | within 1% of the above | 256.0818 (+0.03%) | 512.5435 (+0.11%) | `make test` (`throughput_st`), 669407b |
 | Qualifying scenes with the model's peak indices, 2,000 scenes, Verilator seed 1 | 99% | 99.9% (1,024 of 1,025) | 100% (698 of 698) | `make test` (`accuracy`), 669407b |
 | Matched offsets within 0.05 grid step, Verilator seed 1 | all | 3,074 of 3,074 | 2,792 of 2,792 | same run |
-| Peak indices at the held-out seeds 4 / 5, team simulator | 99% | 100% (1,015 of 1,015) / 99.9% (1,002 of 1,003) | 100% (697 of 697) / 100% (690 of 690) | `SEED=n dv/run.sh accuracy BUILD`, c9d20e2 |
+| Peak indices at the held-out seeds 4 / 5, team simulator | 99% | 100% (1,015 of 1,015) / 99.9% (1,002 of 1,003) | 100% (697 of 697) / 100% (690 of 690) | `SEED=n dv/run.sh accuracy BUILD`, 40fd0f9 (the estimator's RTL is unchanged since) |
 | Cycles from the offending beat to the fault pair, worst of the measured faults | 32 | 11 | 10 | `make test` (`e2e`, `stray`), 53d3d81 |
 | QR initiation interval (cycles per basis) | 256 small, 512 large | 216 | 432 | `make test` (`unit-qr`), 53d3d81 |
 | Line and branch coverage of the RTL, top-level tests | 90% each | 98.1% lines, 95.9% branches | 98.1% lines, 96.1% branches | `make coverage`, 669407b |
@@ -175,9 +175,9 @@ of `.ci/run` on a clean clone of 669407b with an empty HOME, which passed
 every check (lint, elab, formal, mutants, 154 tests passed and none failed,
 coverage) in 46 minutes on eight cores that also ran a layout and its proofs.
 Its RTL is that of eac9a8d. In that run `latency_pair` gave 2,856 cycles and
-`latency_wbp` 2,904 cycles at worst. The width of the QR word was chosen in the emulation on seeds
-1 to 3 of both builds, and seeds 4 and 5 were held out and run once on the
-RTL. The remaining index misses are classified in the numeric precision
+`latency_wbp` 2,904 cycles at worst. The width of the QR word was chosen in
+the emulation on seeds 1 to 3 of both builds, and seeds 4 and 5 were held out
+and run once on the RTL. The remaining index misses are classified in the numeric precision
 section of `doc/microarchitecture.rst`, and every open point is listed in
 `doc/known_issues.rst`.
 
