@@ -1,6 +1,6 @@
 # Dead logic removal sees through the ports of the kept modules and takes the drivers of output
 # bits that no other unit reads, so that a unit no longer matches its RTL alone. The nets at the
-# outputs and their drivers are held through floorplan, and those of unread outputs to the end.
+# outputs and their drivers are held through floorplan, unread and constant ones to the end.
 source [file join [file dirname [info script]] module_outputs.tcl]
 set nets [concat [module_output_nets read] [module_output_nets unread]]
 set drivers [module_output_drivers $nets]

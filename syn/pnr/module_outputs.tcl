@@ -25,7 +25,7 @@ proc module_output_nets {which} {
   return [lsort -unique $nets]
 }
 
-# the cells that drive a net, or drive it through one buffer
+# the cells that drive a net
 proc net_drivers {net} {
   set cells {}
   foreach pin [get_pins -quiet -of_objects $net -filter "direction == output"] {
@@ -64,12 +64,7 @@ proc constant_output_nets {} {
 proc module_output_drivers {nets} {
   set drivers {}
   foreach net $nets {
-    foreach pin [get_pins -quiet -of_objects $net -filter "direction == output"] {
-      set cell [get_cells -quiet -of_objects $pin]
-      if {$cell ne "" && ![get_property $cell is_hierarchical]} {
-        lappend drivers $cell
-      }
-    }
+    lappend drivers {*}[net_drivers $net]
   }
   return [lsort -unique $drivers]
 }
