@@ -96,7 +96,7 @@ budget. The four testbenches are compiled first, while lint, elab, the formal
 proofs, the planted faults and the unit tests run beside the compiles, and
 each top-level test starts, the longest first, once its testbench is built.
 A run of `.ci/run` on a clean clone took 32 minutes on eight otherwise idle
-cores (53d3d81) and 46 minutes on eight cores that also ran a layout
+cores (36a6934) and 46 minutes on eight cores that also ran a layout
 (669407b). Each step writes its log under `build/` (`build/logs/test` for
 the tests), and `make ci` closes with one line per check and the report of
 any check that failed. `make test/NAME` runs one test of the report's list
@@ -175,7 +175,9 @@ of `.ci/run` on a clean clone of 669407b with an empty HOME, which passed
 every check (lint, elab, formal, mutants, 154 tests passed and none failed,
 coverage) in 46 minutes on eight cores that also ran a layout and its proofs.
 Its RTL is that of eac9a8d. In that run `latency_pair` gave 2,856 cycles and
-`latency_wbp` 2,904 cycles at worst. The width of the QR word was chosen in
+`latency_wbp` 2,904 cycles at worst. A second run on a clean clone of
+36a6934, after which only the layout's hooks changed, passed every check with
+the same figures in 32 minutes. The width of the QR word was chosen in
 the emulation on seeds 1 to 3 of both builds, and seeds 4 and 5 were held out
 and run once on the RTL. The remaining index misses are classified in the numeric precision
 section of `doc/microarchitecture.rst`, and every open point is listed in
