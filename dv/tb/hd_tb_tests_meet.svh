@@ -1681,7 +1681,7 @@ task automatic base_refused(int ring, bit high, longint unsigned start_edge, str
                    name, delay));
   end
   reg_check(RegProgError, 32'(1 << ring), 32'h7F, {name, ": PROG_ERROR"});
-  reg_check(RegFaultStatus, 32'(1 << FsProgError), 32'h3F_FFFF, {name, ": FAULT_STATUS"});
+  reg_check(RegFaultStatus, 32'(1 << FsProgError), EverySource, {name, ": FAULT_STATUS"});
   reg_check(addr, kept, high ? 32'hFF : 32'hFFFF_FFC0, {name, ": value kept"});
   base_clear();
 endtask

@@ -1,6 +1,5 @@
 localparam logic [11:0] RegBusTimeoutAddr = 12'h434;
 localparam int BusTimeoutSource = 21;
-localparam logic [31:0] EverySource = 32'h3F_FFFF;
 localparam logic [31:0] BusTimeoutReset = 32'h1_0000;
 localparam logic [31:0] WatchdogReset = 32'h1_0000;
 localparam logic [31:0] OwnAliveReset = 32'h3E8;

@@ -27,6 +27,7 @@ module tb;
   localparam logic [31:0] ResetAdmitWindow = 32'h06E0_0834;
 `endif
   localparam logic [31:0] ResetRankFloor = 32'h14;
+  localparam logic [31:0] EverySource = 32'h3F_FFFF;
 
   localparam int unsigned BusBytes = Cfg.AxiDataW / 8;
   localparam int unsigned CodebookBytes = Cfg.BankCodewords * Cfg.NumCh * 4;
@@ -764,7 +765,7 @@ module tb;
   endtask
 
   task automatic clear_faults();
-    reg_write(RegFaultStatus, 32'h3F_FFFF);
+    reg_write(RegFaultStatus, EverySource);
     reg_write(RegIrqStatus, 32'h10F);
   endtask
 
