@@ -16,6 +16,7 @@ package hd_pkg;
     int unsigned MatchElems;
     int unsigned CovMacs;
     int unsigned QrProcs;
+    int unsigned MvdrMacs;
     int unsigned CreditReset;
     int unsigned FrontFillReset;
     int unsigned WindowReset;
@@ -36,6 +37,7 @@ package hd_pkg;
       MatchElems: 8,
       CovMacs: 16,
       QrProcs: 8,
+      MvdrMacs: 4,
       CreditReset: 4,
       FrontFillReset: 1760,
       WindowReset: 2100
@@ -56,6 +58,7 @@ package hd_pkg;
       MatchElems: 4,
       CovMacs: 16,
       QrProcs: 4,
+      MvdrMacs: 2,
       CreditReset: 5,
       FrontFillReset: 944,
       WindowReset: 65535
@@ -119,6 +122,17 @@ package hd_pkg;
   localparam int unsigned AxiRespW = 2;
   localparam int unsigned BusTimeoutW = 24;
 
+  // MVDR weights
+  localparam int unsigned LoadFracW = 16;
+  localparam int unsigned WeightSeqW = 4;
+  localparam int unsigned WeightExpW = 8;
+  localparam int unsigned ChIdxW = 4;
+  localparam int unsigned FetchWordsW = 2;
+  localparam int unsigned MvdrAddrW = 8;
+  localparam int unsigned WeightsMaxAngles = 4;
+  localparam int unsigned WeightsMaxCh = 16;
+  localparam int unsigned RingCtrlWeights = 8;
+
   // register, ring and admission fields
   localparam int unsigned RingRegOffsetW = 6;
   localparam int unsigned RingSizeW = 4;
@@ -174,7 +188,8 @@ package hd_pkg;
   localparam int unsigned DescFlagFbEn = 1;
 
   typedef struct packed {
-    logic [191:0] reserved;
+    logic [175:0] reserved;
+    logic [15:0]  load_frac;
     logic [15:0]  thr_frac;
     logic [15:0]  cw_count;
     logic [7:0]   flags;
@@ -199,6 +214,20 @@ package hd_pkg;
 
   localparam int unsigned RecStatusLowRank = 0;
   localparam int unsigned RecStatusFault = 1;
+  localparam int unsigned RecStatusWeights = 2;
+
+  // weight status, bits [3:2] of the record status
+  typedef enum logic [1:0] {
+    WeightsNone     = 2'd0,
+    WeightsOk       = 2'd1,
+    WeightsSingular = 2'd2
+  } hd_wstatus_e;
+
+  // A weights record is the 64-byte record followed, per angle, by an exponent word and the N
+  // complex weights of the build's largest N.
+  function automatic int unsigned weights_rec_bytes(int unsigned num_angles, int unsigned num_ch);
+    return RecordBytes + num_angles * 4 * (1 + num_ch);
+  endfunction
 
   typedef struct packed {
     hd_peak_rec_t [3:0] peaks;
@@ -273,7 +302,37 @@ package hd_pkg;
     logic signed [ExponentW-1:0] exponent;
     logic [RankCountW-1:0]       rank;
     logic                        low_rank;
+    logic                        weights;
+    logic [LoadFracW-1:0]        load_frac;
+    logic [WeightSeqW-1:0]       wseq;
   } hd_job_t;
+
+  // one entry of an MVDR factor from hd_qr to hd_mvdr: row k of U from column k on, then row k
+  // of Q^H, rows in order, and a single element flagged empty for a token that ran no pass
+  typedef struct packed {
+    logic [WeightSeqW-1:0] seq;
+    logic empty;
+    logic last;
+    logic qh;
+    logic [ChIdxW-1:0] row;
+    logic [ChIdxW-1:0] col;
+    hd_cplx_qr_t value;
+  } hd_fac_t;
+
+  // codeword fetch from hd_mvdr to hd_match
+  typedef struct packed {
+    logic [BankW-1:0] bank;
+    logic [AngleCountW-1:0] count;
+    logic [FetchWordsW-1:0] words;
+    logic [WeightsMaxAngles-1:0][CodeIdxW-1:0] index;
+  } hd_fetch_req_t;
+
+  // weights of one job from hd_mvdr to record assembly
+  typedef struct packed {
+    hd_wstatus_e status;
+    logic [WeightsMaxAngles-1:0][WeightExpW-1:0] exponent;
+    hd_cplx16_t [WeightsMaxAngles-1:0][WeightsMaxCh-1:0] weight;
+  } hd_weights_t;
 
   // read command from hd_jobs to hd_axi, carried with every beat
   typedef struct packed {
