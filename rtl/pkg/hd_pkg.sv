@@ -384,7 +384,9 @@ package hd_pkg;
   } hd_stream_sts_t;
 
   // record write request from hd_e2e to hd_axi
+  // weights marks the long record of a weights ring
   typedef struct packed {
+    logic weights;
     logic [RingW-1:0] ring;
     logic [WrTagW-1:0] tag;
     logic [AxiAddrW-1:0] addr;
