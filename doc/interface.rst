@@ -6,8 +6,10 @@ places one descriptor per detection in one of four descriptor rings in memory.
 The engine fetches the descriptor and the detection's snapshot block over AXI4,
 checks both end to end, estimates up to K angles by projection and parallel
 matching pursuit against a codebook bank, and writes a 64-byte record into the
-ring's completion ring. Every object that the engine reads or writes carries
-the protected header of this document.
+ring's completion ring. A ring can also ask for the MVDR beam weights that
+steer toward each reported angle, which then follow the angles in a longer
+record. Every object that the engine reads or writes carries the protected
+header of this document.
 
 The method is the one of "A Low Complexity, High Throughput DoA Estimation Chip
 Design for Adaptive Beamforming" (section 2.2), with the array size, codebook,
@@ -32,6 +34,7 @@ Staging slot capacity (samples)        1,024           256
 Staging slots                          2               2
 AXI data width (bits)                  256             128
 Match engine complex MACs              64 (8 x 8)      16 (4 x 4)
+MVDR weight complex MACs               4               2
 =====================================  ==============  ==============
 
 The small build is ``hd_doa_small``, a wrapper that sets the small constants and
@@ -115,7 +118,8 @@ Byte     Size    Field           Meaning
 19       1       flags           Bit 0 calibration set, bit 1 forward-backward averaging
 20       2       cw_count        Codewords to score, from codeword 0
 22       2       thr_frac        Peak threshold as a fraction of the maximum (unsigned 0.16)
-24       24      reserved        Ignored
+24       2       load_frac       Diagonal loading of the MVDR weights as a fraction of the trace (unsigned 0.16), 0 for none. Ignored by a ring without WEIGHTS
+26       22      reserved        Ignored
 =======  ======  ==============  ============================================================
 
 Snapshot block
@@ -148,7 +152,7 @@ Byte     Size    Field           Meaning
 0        4       tag             The descriptor's tag
 4        2       ring_index      The descriptor's index in its ring
 6        1       fault           Fault code, 0 when the job ran
-7        1       status          Bit 0 low rank, bit 1 fault code not zero
+7        1       status          Bit 0 low rank, bit 1 fault code not zero, bits 3:2 weight status
 8        1       rank            Rank of the basis
 9        1       peak_count      Number of valid peaks
 10       1       exponent        Block exponent, signed
@@ -162,7 +166,50 @@ in units of 2^-15 grid step, so 0.5 is 16384) and the score (4 bytes). Peaks
 are ordered by score, highest first, and entries from ``peak_count`` on are
 zero. A record with a fault code has the low-rank bit clear, and rank, peak count,
 exponent, edge mask and all peaks zero, also when the fault was found after
-the QR (an uncorrectable codebook word).
+the QR (an uncorrectable codebook word). Status bits 3:2 are zero in every
+record of a ring without WEIGHTS.
+
+Weights record
+~~~~~~~~~~~~~~
+
+A ring whose RING_CTRL.WEIGHTS is set writes the weights record in place of
+the record above. It holds the 64 bytes of that record, followed by one block
+for each angle k from 0 to Kmax - 1, where Kmax and Nmax are the build's
+largest K and N. Every block has Nmax weights whatever the job's N, so the
+length is fixed per build. The header length is the total length less 16.
+
+==============================  ======  ==============  ============================================================
+Byte                            Size    Field           Meaning
+==============================  ======  ==============  ============================================================
+0                               64      record          The record above, with the weight status in status bits 3:2
+64 + 4 (Nmax + 1) k             4       exponent        [7:0] exponent E_k of angle k, signed. Other bits zero
+68 + 4 (Nmax + 1) k + 4 n       4       weight          Weight n of angle k: [15:0] I and [31:16] Q, both signed
+==============================  ======  ==============  ============================================================
+
+=====  =============  ==============  ===============
+Build  Record bytes   Payload length  Completion slot
+=====  =============  ==============  ===============
+Large  336            320             512
+Small  172            156             256
+=====  =============  ==============  ===============
+
+Weight n of angle k is ``(I + jQ) * 2^E_k``. Blocks of angles from
+``peak_count`` on and weights of channels from N on are zero. When the weight
+status is not ok, every byte from byte 64 on is zero.
+
+=====  ========  ========================================================================
+Value  Status    Given to
+=====  ========  ========================================================================
+0      none      Every record of a ring without WEIGHTS, and a job of a weights ring that has a fault code or no peaks
+1      ok        A job of a weights ring with peaks and a regular R_l. The record carries its weights
+2      singular  A job of a weights ring with peaks and a singular R_l. The record carries its angles and no weights
+=====  ========  ========================================================================
+
+Value 3 is never given. A job of a weights ring that has a fault code writes
+the full-length record with the fault code, weight status none and zero
+weights, so every record of a weights ring has the same length. A singular
+R_l is a property of the scene and not a fault. The weights and the singular
+rule are defined under MVDR weights below.
 
 Fault codes
 -----------
@@ -188,7 +235,7 @@ Code     Name                    Cause
 0x35     range                   A field outside the build (below)
 0x36     alignment               Snapshot address not bus-aligned
 0x41     bank invalid            The bank was not VALID at admission
-0x42     ECC uncorrectable       A codebook word of the job had an uncorrectable error
+0x42     ECC uncorrectable       A codebook word of the job had an uncorrectable error, in its match pass or its weights' codeword reads
 0x51     alive                   The ring was poisoned by an alive reaction
 =======  ======================  ===============================================================
 
@@ -243,7 +290,7 @@ also raises the programming error source.
 =====  ====================================================================
 Bit    Refused write
 =====  ====================================================================
-[3:0]  RING_SIZE, DESC_CONS, REC_COUNTER, DESC_BASE_LO or DESC_BASE_HI of ring r (bit r), or RING_CTRL setting ENABLE while ring r is stopped
+[3:0]  RING_SIZE, DESC_CONS, REC_COUNTER, DESC_BASE_LO or DESC_BASE_HI of ring r (bit r), RING_CTRL setting ENABLE while ring r is stopped, or RING_CTRL changing WEIGHTS while ring r is enabled or not idle
 [4]    CB_CMD with START while a load is queued or running
 [5]    A self-test setup register while a self-test is pending or busy
 [6]    A calibration coefficient of a set that an admitted job uses
@@ -269,10 +316,13 @@ Offset   Name             Access  Reset     Fields
 0x08C    ST_MISMATCH      RW      0         Self-tests whose signature differed
 0x090    ST_SKIP          RW      0         Self-tests that were poisoned
 0x094    ST_OVERRUN       RW      0         Expiries and triggers that met a pending or busy self-test
+0x098    ST_MVDR          RW      0         [15:0] load_frac, [31] WEIGHTS
 =======  ===============  ======  ========  ==============================================================
 
-The setup registers are ST_ADDR_LO to ST_EXP_SIG. Their fields have the
-meaning and limits of the descriptor fields of the same name. The last outcome
+The setup registers are ST_ADDR_LO to ST_EXP_SIG and ST_MVDR. Their fields
+have the meaning and limits of the descriptor fields of the same name. With
+ST_MVDR.WEIGHTS set the self-test computes the MVDR weights of its angles as a
+job of a weights ring would. The last outcome
 in ST_STATUS is 0 (none yet), 1 (pass), 2 (mismatch) or 3 (skipped). The four
 counts saturate at FFFFFFFF, and a write of any value clears a count. An event
 in the same cycle as that write is counted after the clear, so the count
@@ -308,7 +358,7 @@ Each ring has its registers at ``0x200 + 0x40 * r``.
 =======  ===============  ======  ======  =====================================================================
 Offset   Name             Access  Reset   Fields
 =======  ===============  ======  ======  =====================================================================
-+0x00    RING_CTRL        RW      0       [0] ENABLE, [6:4] PRIORITY (7 highest)
++0x00    RING_CTRL        RW      0       [0] ENABLE, [6:4] PRIORITY (7 highest), [8] WEIGHTS. WEIGHTS changes only while disabled and idle
 +0x04    DESC_BASE_LO     RW      0       Descriptor ring address, bits 31:6 (bits 5:0 read 0)
 +0x08    DESC_BASE_HI     RW      0       [7:0] address bits 39:32
 +0x0C    RING_SIZE        RW      4       [3:0] log2 of the entry count, 1 to 15. Written only while disabled, idle and with no descriptor prefetched
@@ -324,11 +374,14 @@ Offset   Name             Access  Reset   Fields
 =======  ===============  ======  ======  =====================================================================
 
 Indices run modulo 2^16. Descriptor i is read from ``DESC_BASE + 64 * (i mod
-size)`` and its record is written to ``CPL_BASE + 64 * (i mod size)`` with
-ring index i, where size is ``2^RING_SIZE`` for both rings. A write to
-DESC_CONS also sets CPL_PROD to the same value. RING_SIZE, DESC_CONS and
-REC_COUNTER take a write only while RING_CTRL.ENABLE is clear and
-RING_STATUS.IDLE is set, and refuse it otherwise (see register writes during
+size)`` and its record is written to ``CPL_BASE + slot * (i mod size)`` with
+ring index i, where size is ``2^RING_SIZE`` for both rings. The slot is 64
+bytes, and for a ring with WEIGHTS it is the completion slot of the weights
+record (512 bytes large, 256 small). The completion ring of a weights ring
+must start on a multiple of its slot, so that no record crosses a 4 KB
+boundary. A write to DESC_CONS also sets CPL_PROD to the same value.
+RING_SIZE, DESC_CONS and REC_COUNTER take a write only while RING_CTRL.ENABLE
+is clear and RING_STATUS.IDLE is set, and refuse it otherwise (see register writes during
 operation). RING_SIZE is also refused while the ring holds a prefetched
 descriptor (RING_STATUS[7:4] not zero) or has a descriptor read outstanding,
 because those descriptors were read from the slots of the old size. A
@@ -349,6 +402,17 @@ admission. A ring has at most 16 records written and not yet passed by
 CPL_PROD, and record assembly for that ring waits beyond that. Forwarded
 writes to the safety and calibration blocks ignore ``pstrb``, and writes to
 other registers merge it.
+
+RING_CTRL.WEIGHTS selects the weights record for every job of the ring. A
+RING_CTRL write that would change WEIGHTS is taken only when, in the cycle of
+its ``pready``, ENABLE is clear and RING_STATUS.IDLE is set, so that no job of
+the ring is in flight. Otherwise the whole write is refused (PROG_ERROR[r])
+and no field of it is taken. A write that clears ENABLE and changes WEIGHTS
+is therefore refused, because the ring is still enabled in that cycle, and
+the host clears ENABLE first and writes WEIGHTS once the ring is idle. A
+write that sets ENABLE and changes WEIGHTS on a disabled, idle ring is taken,
+and the ring's first job uses the new value. Each job carries the slot size
+of its admission, so its record never moves to another stride.
 
 Safety
 ~~~~~~
@@ -542,9 +606,11 @@ holds a job. The window and the fill are set in ADMIT_WINDOW.
 Records and completion
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Records leave in admission order, which is ring order within every ring. A
-record write whose response is SLVERR or DECERR is written again, up to RETRY
-times. Later records of the same ring may be written before the retry.
+Records leave in admission order, which is ring order within every ring.
+Every record, a weights record too, is written as one burst (11 beats for a
+weights record in either build). A record write whose response is SLVERR or
+DECERR is written again whole, up to RETRY times. Later records of the same
+ring may be written before the retry.
 CPL_PROD advances in index order over records whose write completed OKAY, and
 a done interrupt status bit of the ring is set whenever it advances. When the
 retries of a record run out, the ring stops. RING_STATUS.STOPPED is set,
@@ -621,7 +687,10 @@ the load. The load waits until no admitted job still uses the bank, then the
 bank is LOADING while its object is read. It ends VALID when the object passes
 every check, and INVALID otherwise, with the codebook load source raised. A
 job never mixes banks, because its bank is fixed at admission and cannot be
-reloaded while the job holds it.
+reloaded while the job holds it. A job of a weights ring reads the codewords
+of its peaks again for its weights, after its match pass, and holds its bank
+until those reads are done, or until it is found to need none (a fault code,
+no peaks or a singular R_l).
 
 Every codeword sample (32 bits) is stored with 7 check bits of a (39,32)
 Hsiao SECDED code, written by the load and checked on every read of a job.
@@ -633,7 +702,10 @@ made it (code 0x42, no angles) and raises the ECC uncorrectable source. A
 VALID bank becomes INVALID in the same event, so no new job can select it
 until it is reloaded. Jobs already admitted on that bank finish as usual and
 are judged on their own reads only. A LOADING or INVALID bank keeps its
-state, and a load that is already queued stays queued. One read reports at
+state, and a load that is already queued stays queued. The codeword reads of
+a weights job are checked, corrected and counted in the same way, and a
+double-bit error in one of them poisons the job with code 0x42, so its record
+carries no angles and no weights. One read reports at
 most one event, uncorrectable before corrected. Three or more flipped bits in
 one sample can be miscorrected.
 
@@ -666,7 +738,9 @@ window). It does not need a
 completion slot. A self-test that is not a candidate stays PENDING and never
 stops the rings. Admission moves it from PENDING to BUSY, takes one credit,
 which returns when the job enters the match engine, and holds its bank, so
-that a load of that bank waits until the self-test has left the match engine.
+that a load of that bank waits until the self-test has left the match engine
+(with WEIGHTS, until it has read the codewords of its weights or found that it
+needs none).
 POISON_RINGS does not apply to it. Records of every ring keep their order
 around a self-test.
 
@@ -685,11 +759,18 @@ FFFFFFFF and final XOR FFFFFFFF) over this byte sequence:
    significant byte first;
 #. the 40 bytes that a record of the job would carry at payload bytes 8 to 47
    (rank, peak count, exponent, edge mask, four zero bytes and the four peak
-   entries, with entries from the peak count on all zero).
+   entries, with entries from the peak count on all zero);
+#. only when ST_MVDR.WEIGHTS is set and the weight status is ok, the weights
+   as a weights record would carry them, in record order: for each angle k
+   below the peak count, the exponent word of angle k and then its Nmax
+   weight words (zero from N on), each as 4 bytes, least significant byte
+   first. These are the record's bytes 64 to ``64 + 4 (Nmax + 1) p - 1``
+   for a peak count p.
 
-The signature depends only on the object, the codebook bank, the calibration
-set and RANK_FRAC and RANK_FLOOR, so the host can run the self-test once, read
-ST_LAST_SIG and program it into ST_EXP_SIG.
+Nothing follows the peaks when WEIGHTS is clear or the weight status is none
+or singular. The signature depends only on the object, the codebook bank, the
+calibration set, RANK_FRAC, RANK_FLOOR and ST_MVDR, so the host can run the
+self-test once, read ST_LAST_SIG and program it into ST_EXP_SIG.
 
 ==========================================  ==================================================================
 Self-test ends                              Outcome
@@ -702,8 +783,10 @@ Job poisoned for any reason                 ST_SKIP + 1, last outcome 3, its fau
 A self-test that ran writes its signature into ST_LAST_SIG, and a skipped one
 leaves ST_LAST_SIG unchanged. A skipped self-test is never counted as a
 mismatch. It can be poisoned by a snapshot E2E or AXI fault, a configuration
-fault, an invalid bank or an uncorrectable codebook word. BUSY clears and the
-outcome is counted at most 16 cycles after the job leaves the peak search.
+fault, an invalid bank or an uncorrectable codebook word, also one of the
+codeword reads for its weights. BUSY clears and the outcome is counted at most
+16 cycles after the job leaves the peak search, or with WEIGHTS after its
+weights are computed.
 
 The timer runs in every state except ``rst_ni``, and these cases follow from
 the rules above:
@@ -734,6 +817,7 @@ Write                                           Outcome
 RING_SIZE, DESC_CONS, REC_COUNTER               Taken while the ring is disabled and idle (RING_SIZE also with no descriptor prefetched), refused otherwise (PROG_ERROR[r])
 DESC_BASE_LO, DESC_BASE_HI                      Taken while the ring is disabled and has no descriptor read outstanding, refused otherwise (PROG_ERROR[r])
 RING_CTRL setting ENABLE                        Refused while the ring is stopped (PROG_ERROR[r])
+RING_CTRL changing WEIGHTS                      Taken while the ring is disabled and idle in the cycle of the write's ``pready``, refused whole otherwise (PROG_ERROR[r]), also when the same write clears ENABLE
 CB_CMD with START                               Refused while a load is queued or running (PROG_ERROR[4])
 Self-test setup registers                       Refused while a self-test is PENDING or BUSY (PROG_ERROR[5])
 Calibration coefficient                         Refused while an admitted job uses the set (PROG_ERROR[6])
@@ -798,6 +882,13 @@ r_kk at least RANK_FLOOR and at least ``(max_r * RANK_FRAC) >> 16``, where
 max_r is the largest r_jj and the product is truncated. The record's low-rank flag is set when the rank is below Kb, and a job of rank
 zero reports no peaks.
 
+Singular covariance. RANK_FLOOR also decides whether the loaded covariance
+R_l of a weights job (see MVDR weights below) is singular. R_l is singular when
+any diagonal entry u_kk (k below N) of its factor U is below RANK_FLOOR, in
+units of the scaled R_l. The record then carries the singular weight status
+and no weights, and the job has no fault. Neither the rank fraction nor the
+zeroing of rows applies to R_l.
+
 Scores. Codeword c is scored by the squared norm of Q^H a over the kept rows.
 The score is a 32-bit unsigned integer that saturates, close to
 ``|Q^H a|^2 / 4`` when Q^H has orthonormal rows and the codeword elements are taken
@@ -815,6 +906,65 @@ minus 0.5. Its magnitude is truncated to the 2^-16 step and then rounded to
 the 2^-15 step, a half rounding up. A plateau gets offset 0 for an odd width
 and +0.5 for an even width. A peak reported at codeword 0 or ``cw_count - 1`` gets offset 0 and its
 edge flag.
+
+MVDR weights
+~~~~~~~~~~~~
+
+A job of a ring with WEIGHTS set, and a self-test with ST_MVDR.WEIGHTS set,
+computes for every reported angle k the MVDR weight vector
+``w_k = R_l^-1 a_k / (a_k^H R_l^-1 a_k)``. Its angles, rank and exponent are
+those it would report without WEIGHTS, and jobs of other rings are not
+affected.
+
+Covariance. R_fb is the N x N covariance R of the basis rule, taken over
+every column. With forward-backward averaging enabled ``R_fb[i][k] = (R[i][k]
++ conj(R[N-1-i][N-1-k])) / 2`` for every i and k, otherwise R_fb = R. The
+loading is ``d = (trace(R_fb) * load_frac) >> 16``, truncated and in the units
+of the covariance accumulator, and ``R_l = R_fb + d I``. R_l is multiplied by
+the power of two that brings its largest diagonal entry into [2^22, 2^23),
+the range of the scaled basis, and every part is rounded to the nearest
+integer. An all-zero R_l stays zero and is singular.
+
+Factor. The complex Givens QR of ``[R_l | I]`` gives ``R_l = Q U`` with U
+upper triangular, every u_kk real and non-negative, and Q^H. A rotation whose
+input is exactly zero is the identity, and every row of U and Q^H is kept.
+When R_l is singular by the rule for a singular covariance above, the job
+computes no weights.
+
+Steering vector. a_k holds elements 0 to N - 1 of codeword ``peak_index(k)``
+of the job's bank as stored, taken as 16-bit integers. The peak's offset is
+not used.
+
+Weights. For every angle k below the peak count:
+
+#. ``y_k = Q^H a_k``;
+#. z_k solves ``U z_k = y_k`` by back substitution;
+#. ``d_k = a_k^H z_k``, a complex number;
+#. ``w_k = z_k / d_k``.
+
+Division by the complex d_k, and not by its real part, keeps ``w_k^H a_k = 1``
+up to the quantization of w_k even where rounding leaves d_k an imaginary
+part. The scale of R_l cancels in w_k, so w_k is in the units in which the
+elements of a_k are integers.
+
+Format. w_k is given as 16-bit I and Q parts with one signed exponent E_k per
+angle, and weight n is ``(I_n + jQ_n) * 2^E_k``. E_k is the smallest integer
+for which every real and imaginary part of ``w_k * 2^-E_k``, rounded to
+nearest, lies within plus or minus 32767, and I_n and Q_n are those rounded
+parts. The numeric precision section of the microarchitecture gives the
+fixed-point steps of the weights bit for bit, the rounding of ties included,
+and its emulation gives the expected weights of a scene and the self-test
+signature.
+
+Accuracy. The weights are compared with a floating-point model of the rules
+above over 2,000 random scenes of each build at the target sizes (N = 16 and
+K = 4 large, N = 8 and K = 3 small), with load_frac drawn per scene from 1
+up. At least 99% of the weight vectors lie within 1% relative error (the norm
+of the difference over the norm of the model's vector), and every vector has
+``abs(w_k^H a_k - 1)`` of at most 1%. With load_frac = 0 the smallest
+eigenvalue of R_l can be as small as the rounding of its parts, which alone
+moves w_k by several percent, so that error is measured and stated with no
+bound.
 
 Safety
 ~~~~~~
@@ -859,8 +1009,9 @@ after the first cycle in which SAFE_STATUS[1] reads 0. An engine reset and
 ``rst_ni`` also end the hold. A hold that began before the safe state lasts
 into it until the tripped stages have moved or gone idle.
 
-Seven stages are watched: hd_cond, hd_cov, hd_qr, hd_match, hd_peak, the
-record assembly of hd_jobs, and the AXI manager. The AXI manager is busy while
+Eight stages are watched: hd_cond, hd_cov, hd_qr, hd_match, hd_peak, the
+weight computation of hd_mvdr, the record assembly of hd_jobs, and the AXI
+manager. The AXI manager is busy while
 a burst is outstanding, a request waits for its address handshake or a write
 burst is open, and it moves on every AR, R, AW, W or B handshake. A read or
 write that the interconnect never answers therefore trips the watchdog once
@@ -988,6 +1139,7 @@ RW1C write and a new event on the same bit        The bit stays set
 Two fault events in one cycle                     Both status bits are set. FAULT_FIRST takes the lower source number
 DESC_PROD write and a descriptor prefetch         The prefetch uses the old value and sees the new one one cycle later
 Codebook load and a bank in use                   The bank is INVALID at once and loads when its last job leaves
+Codebook load and a weights job on that bank      The load also waits while the job waits for its codeword reads, and starts once they are done or the job is found to need none, so the job never mixes banks
 Calibration write and a job using that set        The write is refused with pslverr and PROG_ERROR[6]
 Self-test and ring admission                      A self-test that is a candidate is admitted first
 Self-test and a load of its bank                  A queued load keeps the self-test pending. A BUSY self-test makes the load wait
@@ -1001,6 +1153,8 @@ Record retry and later records of the ring        Later records may be written f
 Engine reset and a record write in flight         The write completes on the bus. Its ring position is cleared
 Engine reset and a record waiting for its retry   The retry is dropped, and the host's scan finds the slot as the failed write left it
 Engine reset and a codebook load                  A load that has not committed when the engine reset ends is dropped, also one started during it, and its bank is INVALID
+Engine reset and a weights job                    Handled as for every job, whether the job is in its MVDR factorization, its codeword reads or its record write. The codeword reads being decoded are counted first, the record burst in flight completes on the bus, and the clear drops the job. After the recovery scan the job runs again and its record is written again bit for bit
+``rst_ni`` and a weights job                      As for every job. A weights record cut off in its burst fails its CRC at the recovery scan, and the job runs again and writes the same record
 DESC_CONS write during an engine reset            Taken by the usual rule, then cleared with the other ring positions when the engine reset ends
 DESC_CONS write and a descriptor read in flight   R beats of the read taken two or more cycles before the write's ``pready`` are checked as usual, and later beats are discarded. A header taken that early keeps any ID, length or counter fault it raised, and the rest of its object changes nothing
 RESYNC and an object of that stream in flight     An object whose header was checked before the RESYNC keeps that result. RESYNC wins over a table write in the same cycle
@@ -1011,6 +1165,8 @@ Arbitration and a PRIORITY write                  Arbitration is decided within 
 Admission and a calibration write to its set      A job admitted up to the first cycle of the write's access phase makes the write refused. A job admitted later uses the new coefficient, because the write is in place before the job reads the set
 CB_CMD START and an admission naming that bank    A job admitted up to the cycle of the write's ``pready`` holds the bank and the load waits for it. From the next cycle a job naming the bank gets code 0x41
 RING_CTRL write and a stop of that ring           A stop in the cycle before the write's ``pready`` wins. ENABLE is cleared, STOPPED is set and PRIORITY takes the written value. A stop one cycle earlier refuses a write that sets ENABLE
+WEIGHTS write and a ring that is live             ENABLE and IDLE in the cycle of the write's ``pready`` decide. A write that changes WEIGHTS while ENABLE is set or IDLE is clear is refused whole (PROG_ERROR[r]), and the records of jobs in flight and of later jobs keep the old slot
+WEIGHTS write that also clears ENABLE             Refused whole (PROG_ERROR[r]), because ENABLE is still set in the cycle of the write's ``pready``. ENABLE stays set and the ring runs on with the old slot
 RETRY lowered while a record is retried           A record already retried at least the new RETRY times is not retried again, so its next failed write stops the ring. A retry already queued is still written
 SKIP_LIMIT lowered below a skip count             The count is kept until the stream's next header beat, or the failed end of an object in flight, which caps it at the new limit and raises the resync source. A count equal to the new limit raises nothing, because the source is raised only when an object moves the count to the limit
 WATCHDOG lowered below a stage's stall count      The stage trips in the cycle of the write's ``pready`` and raises the stage watchdog source once for that hang
