@@ -243,6 +243,223 @@ the lower index first on a tie. A job of rank zero reports none. The offset
 magnitude is rounded to Q0.15 from a 16-bit quotient, and the offset is
 positive when ``s[i+1]`` is larger than ``s[i-1]``.
 
+MVDR path
+---------
+
+A job whose token has ``weights`` set gets MVDR weights for its peaks. hd_cov
+forms its loaded covariance R_l beside the basis, hd_qr factorizes it in an
+MVDR pass after the job's basis pass, and hd_mvdr, which sits between hd_peak
+and record assembly, reads the codewords of the peaks through hd_match and
+computes the weights. Tokens without ``weights`` take the same path as
+before, with a few cycles added in hd_mvdr.
+
+Token fields. At admission hd_jobs sets ``weights`` for a job of a ring whose
+WEIGHTS is set, or for a self-test with ST_MVDR.WEIGHTS, and copies
+``load_frac`` from the descriptor (from ST_MVDR for the self-test). ``wseq``
+counts weights tokens. It is incremented at the admission of each one and
+cleared by the engine clear. Record assembly takes the slot size from
+``weights`` in the token, never from the live RING_CTRL (DR22).
+
+Matrix buffer (hd_cov, hd_qr)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For a weights token that is not poisoned, hd_cov forms ``R_l = R_fb + d I``
+in both triangles from its Hermitian accumulators, with ``d = (trace(R_fb) *
+load_frac) >> 16`` added before scaling, scales R_l by the power of two of the
+numeric precision section and writes it into its MVDR matrix buffer, one
+complex QR word per address at ``row * Cfg.NumCh + col``. It does so before it
+offers the token's first basis row, and waits with that token while the
+buffer is full. Only one matrix is buffered.
+
+==================  =========  =====================  ==================================================
+Port on hd_cov      Direction  Type                   Description
+==================  =========  =====================  ==================================================
+``mvdr_full_o``     out        1                      The buffer holds the matrix of the oldest weights token not yet released
+``mvdr_rd_en_i``    in         1                      Read enable
+``mvdr_rd_addr_i``  in         ``MvdrAddrW``          ``row * Cfg.NumCh + col``
+``mvdr_rd_data_o``  out        ``hd_cplx_qr_t``       Read data, ``MvdrReadLatency`` (2) cycles after the enable
+``mvdr_release_i``  in         1                      One pulse when hd_qr has read the whole matrix
+==================  =========  =====================  ==================================================
+
+hd_qr reads the matrix for the sweep-1 feed of the job's MVDR pass and pulses
+the release after its last read. A poisoned weights token has no matrix, so
+hd_cov wrote none and hd_qr releases nothing for it.
+
+MVDR pass (hd_qr)
+~~~~~~~~~~~~~~~~~
+
+After the basis pass of a weights job, hd_qr runs the complex Givens QR of
+``[R_l | I]``, which gives U upper triangular with a real non-negative
+diagonal and Q^H, with ``R_l = Q U``. The array keeps its P = ``Cfg.QrProcs``
+row processors (8 large, 4 small), so for N above P the pass runs in two
+sweeps. Sweep 1 feeds the N rows of ``[R_l | I]`` and eliminates columns 0 to
+P - 1. The N - P rows that leave the last processor, each with N - P matrix
+entries and N augmented entries, go into the recirculation buffer and enter
+processor 0 again as sweep 2, a pass of N - P columns whose augmented part is
+data rather than identity. For N up to P one sweep does it. Processor k's
+stored row grows to (N - k) + N entries, and rows occupy ``max(width, 27)``
+cycles as in the basis pass. The identity enters at ``IdentityValue`` (2^24)
+as in the basis pass, and Q^H rows stay at the 27-bit QR word.
+
+Row counts of an MVDR pass are fixed by position, never by data. Processor k
+stores the pass's first row whatever its value, so exactly N - P rows leave
+sweep 1, also for an all-zero or rank-one R_l, and an assertion checks the
+count. A vectoring whose input is exactly zero still applies the identity
+rotation, but an MVDR pass runs neither the relative rank test nor the zeroing
+of Q^H rows below the floor. Every row of U and Q^H is kept, and the singular
+test belongs to hd_mvdr alone (DR21).
+
+The basis pass, sweep 1 and sweep 2 are three wavefront passes in job order,
+and a processor never holds rows of two passes. The finished rows (row k of U
+from column k on, and row k of Q^H) drain through the shadow rows to hd_mvdr
+instead of hd_match, with the destination travelling with the pass. A weights
+job holds the array for about 1,400 cycles in the large build (432 for the
+basis, 512 for sweep 1, a wait of about 200 for the first recirculated row and
+256 for sweep 2, whose rows arrive at sweep 1's pace of 32 cycles) and about
+660 in the small build.
+
+Factor entries (hd_qr, hd_mvdr)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+================  =========  ============  ===============================================
+Port on hd_qr     Direction  Type          Description
+================  =========  ============  ===============================================
+``fac_valid_o``   out        1             A factor beat is offered
+``fac_ready_i``   in         1             hd_mvdr takes the beat
+``fac_o``         out        ``hd_fac_t``  The beat, with ``seq``, ``empty`` and ``last``
+================  =========  ============  ===============================================
+
+hd_qr emits exactly one factor for every weights token that it passes, in
+token order (DR19). A full factor is N(N+1)/2 U entries (row k, columns k to
+N - 1, with u_kk real, non-negative and an imaginary part of zero) and N x N
+Q^H entries (row k, columns 0 to N - 1), one beat each. Rows and entries come
+in any order, every beat carries the token's ``wseq`` in ``seq``, and the
+final beat has ``last``. A token that was poisoned before hd_qr (its fault was
+set when hd_qr accepted it) gets an empty factor, one beat with ``empty`` and
+``last`` set. ``fac_ready_i`` may be low for any time. hd_qr then holds the
+factor and may stall its MVDR output, but never the Q^H of its basis passes
+to hd_match.
+
+hd_mvdr pops exactly one factor for every weights token, poisoned, without
+peaks or not, and an assertion compares ``seq`` with the token's ``wseq``.
+The factor of a poisoned or peakless token is popped and discarded unused.
+The factor buffer of hd_mvdr is ping-pong, so the next job's factor drains
+while the current one is used.
+
+Codeword fetch (hd_mvdr, hd_match)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+hd_match owns the bank port, so hd_mvdr reads the codewords of a job's peaks
+through it.
+
+=======================  =========  ====================================  ===========================================================
+Port on hd_match         Direction  Type                                  Description
+=======================  =========  ====================================  ===========================================================
+``fetch_valid_i``        in         1                                     A fetch request is offered
+``fetch_ready_o``        out        1                                     The request is taken and its words follow
+``fetch_i``              in         ``hd_fetch_req_t``                    Bank, count (1 to ``Cfg.NumAngles``), words per codeword (``ceil(N / Cfg.MatchElems)``) and the codeword index of each peak
+``fetch_word_valid_o``   out        1                                     A word is on ``fetch_word_o``
+``fetch_word_o``         out        ``hd_cplx16_t [Cfg.MatchElems]``      SECDED-decoded bank word, element 0 low
+``fetch_word_uncorr_o``  out        1                                     The word had an uncorrectable error
+``fetch_word_last_o``    out        1                                     The last word of the request
+=======================  =========  ====================================  ===========================================================
+
+The words come in order, words 0 to W - 1 of the first codeword, then those
+of the second, and so on. Word w of the codeword with index c is bank word
+``c * WordsPerCw + w``, as a pass reads it. A fetch is at most K x W words (8
+large, 6 small), and the words take no back-pressure. hd_match serves a
+pending fetch between two passes, or beside a pass on another bank. A fetch
+never waits for more than one pass and never cuts one. The never-idle
+assertion of hd_match exempts only the fetch's own cycles.
+
+A double-bit error in a fetched word poisons the job, because hd_mvdr sets
+``FaultEccUncorr`` on its token, and hd_cb invalidates the bank and reports
+the word as it does for a pass. The record then carries the fault and no
+angles or weights.
+
+Bank in-use counts (hd_match, hd_mvdr, hd_cb)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A weights job holds its bank until hd_mvdr has decided on it, so that a load
+waits for its fetch and no job mixes banks. hd_match lowers the count with
+``use_dec_o`` at the end of a job's pass only when the token has no
+``weights``. For a weights token with ``bank_held``, hd_mvdr lowers it
+exactly once with ``wuse_dec_o`` and ``wuse_dec_bank_o``, where it decides:
+after the last word of the fetch, or at once when no fetch is needed (a
+poisoned token, no peaks, a singular R_l or an empty factor) (DR20). hd_cb
+takes these on a second decrement port, ``wuse_dec_i`` and
+``wuse_dec_bank_i``. Both ports may fire in one cycle, also for one bank.
+Every count is zero whenever the pipeline is empty, which an assertion at the
+top level checks, and the engine clear clears them.
+
+Weights (hd_mvdr)
+~~~~~~~~~~~~~~~~~
+
+hd_mvdr takes the result port that hd_peak drove to hd_jobs (``result_valid``
+and ``result_ready``, ``hd_job_t``, ``hd_peak_t [Cfg.NumAngles]`` and the
+count) and drives the same port to hd_jobs and hd_safety, with
+``wres_weights_o`` (``hd_weights_t``) beside it. Every token passes in order.
+A token without ``weights``, a poisoned token and a token with no peaks pass
+within a few cycles, a weights token after its factor has been popped.
+
+For a weights job with peaks and a full factor, hd_mvdr first tests the
+diagonal. When any u_kk is below the token's ``rank_floor`` the status is
+``WeightsSingular`` and no fetch is made. Otherwise it fetches the codewords
+of the peaks and for each peak k computes ``y_k = Q^H a_k``, solves ``U z_k =
+y_k`` by back substitution with the reciprocals of the real diagonal from the
+divider cell, forms the complex ``d_k = a_k^H z_k`` and ``w_k = z_k *
+conj(d_k) / |d_k|^2``, again with a reciprocal from the divider cell, and
+quantizes w_k to 16-bit I and Q parts with one signed exponent (DR23). It
+uses ``Cfg.MvdrMacs`` complex MACs (4 large, 2 small), enough for a job within
+about 500 cycles of its factor and peaks. The word widths are those of the
+numeric precision section.
+
+hd_mvdr sets ``hd_weights_t.status`` (``WeightsNone`` for a token without
+``weights``, a poisoned token or one with no peaks, ``WeightsOk`` or
+``WeightsSingular`` otherwise), and hd_jobs writes it into record status bits
+3:2. Entries of angles from the peak count on, channels from N on, and every
+entry of a record whose status is not ``WeightsOk``, are zero. hd_mvdr has
+its own watchdog stage, ``StageMvdr`` (7), so ``NumStages`` is 8.
+
+Long record (hd_jobs, hd_e2e, hd_axi)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For a weights token, hd_jobs sets ``rec_cmd_o.weights``, addresses the
+record with the long slot, writes the weight status into status bits 3:2 of
+``rec_payload_o`` and drives ``rec_weights_o`` (``hd_weights_t``), which is
+valid with ``rec_valid_o`` and zero for a record that is not long. A poisoned
+job of a weights ring gets the long record with zero weights. hd_e2e takes
+``rec_weights_i``, lays the long record out as the interface specification
+gives, sets the header length, computes the CRC at full bus width, and hands
+the record to hd_axi with its beat count. hd_axi writes it as one burst and
+retries it whole. At most four record writes wait for their B responses, as
+before.
+
+Self-test. ST_MVDR lives in hd_safety with the other self-test setup
+registers. hd_safety drives ``st_desc_o.load_frac`` from it and the WEIGHTS
+bit on ``st_weights_o``, and hd_jobs sets the self-test token's ``weights``
+and ``load_frac`` from them. hd_safety takes the result port after hd_mvdr,
+with ``result_weights_i``, and runs the signature CRC over the weights after
+the peaks as the interface specification gives.
+
+Admission. A weights job holds the QR array for about three basis intervals,
+during which the match engine would idle, so admission predicts QR occupancy
+as well as match occupancy. The window rule stays. The targets are a stream
+of weights jobs at one record per 1,536 cycles (768 small) with a latency of
+at most 5,000 cycles (large), DoA jobs mixed 1:3 with weights jobs within the
+3,000-cycle latency, and DoA-only streams as before.
+
+Memories. The MVDR path adds three memories of 27-bit complex words, each
+behind the RAM wrappers of ``rtl/common``.
+
+=====================  ========  ==============================  =====  =====
+Memory                 Unit      Words                           Large  Small
+=====================  ========  ==============================  =====  =====
+MVDR matrix buffer     hd_cov    N x N                           256    64
+Recirculation buffer   hd_qr     (N - P) x (2N - P)              192    48
+Factor buffer          hd_mvdr   2 x (N^2 + N (N + 1) / 2)       784    200
+=====================  ========  ==============================  =====  =====
+
 Safety interfaces
 -----------------
 
