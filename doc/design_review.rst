@@ -338,3 +338,99 @@ a failing test. Each was fixed and got its test.
      - The specification holds the counter while the hang lasts, and the
        counter resumes one period after the stages move.
      - ``own_alive_hang``, ``unit-safety``
+
+Review of the MVDR beam weights
+-------------------------------
+
+The MVDR section of the architecture was reviewed in the same way, from the
+requirements and the architecture description. All five findings held, and
+the architecture and the specification were fixed. The tests and runs named
+in the last column are planned and have not yet been run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR19
+     - Weights jobs 7, 8 and 9 run in a row and job 7 fails its snapshot CRC,
+       so no factor exists for it. A rule that drops "the factor of a
+       poisoned token" discards job 8's factor, so job 8's record carries job
+       9's weights under a valid CRC and job 9 waits for ever. A job with no
+       peaks leaves its factor behind and shifts every later pairing the other
+       way.
+     - high
+     - hd_qr emits exactly one factor entry per weights token, an empty one
+       when it ran no pass, tagged with the job's sequence number. hd_mvdr
+       pops one entry per weights token and asserts the tag.
+     - ``weights_pairing`` (jobs poisoned at admission, at the snapshot
+       check, in the match pass by a double-bit error and jobs with no peaks,
+       between good jobs, every record's weights checked against its own
+       scene), ``unit-qr`` (empty factor), ``unit-mvdr`` (poisoned, peakless
+       and empty entries)
+   * - DR20
+     - A weights job whose match pass meets a double-bit error is poisoned and
+       needs no fetch, so a bank count that drops "after the fetch" never
+       drops. The reload of that bank then waits for ever, the bank stays
+       INVALID and a self-test on it stays pending. Jobs with no peaks and
+       singular jobs leak the count in the same way.
+     - high
+     - The count drops exactly once, where hd_mvdr decides (fetch done or none
+       needed). Every count is zero whenever the pipeline is empty, which is
+       asserted, and the engine clear clears the counts.
+     - ``weights_bank_release`` (a double-bit flip in a weights job's pass
+       followed by a reload of the bank and a self-test on it, and jobs with
+       no peaks and singular jobs followed by a reload), ``unit-mvdr``
+       (release checker), ``unit-front`` (both decrement ports in one cycle)
+   * - DR21
+     - An all-zero block gives R_l = 0, so every boundary vectoring sees zero
+       and applies the identity, no processor takes its first row, and all 16
+       rows leave sweep 1 into a buffer for 8. With one source at 30 dB the
+       noise u_kk are about 2^-12 of u_00, so the relative rank test zeroes 15
+       of 16 Q^H rows and w collapses onto one channel with no flag.
+     - high
+     - Row counts of an MVDR pass are fixed by position. The first row of a
+       pass is stored whatever its value and exactly N - P rows recirculate,
+       which is asserted. MVDR passes run no relative rank test and zero no
+       Q^H row, and the singular test is hd_mvdr's, on RANK_FLOOR.
+     - ``unit-qr`` (MVDR pass of an all-zero, a rank-one and a one-source
+       30 dB R_l at N = P, P + 1 and 2P against the model),
+       ``weights_singular`` (a zero channel and an all-zero block give the
+       singular status and no X)
+   * - DR22
+     - The host sets WEIGHTS on a live ring of 32 slots of 64 bytes. Job 9's
+       record goes to the base plus 9 x 512, outside the ring, with a valid
+       CRC, or jobs already in flight land at the new stride and the recovery
+       scan stops at them.
+     - medium
+     - WEIGHTS changes only while the ring is disabled and idle, and any other
+       write that would change it is refused whole and reported. The slot
+       size travels in the token.
+     - ``meet_weights`` (WEIGHTS written on an enabled ring with jobs in
+       flight and in the cycle that disables the ring, records at the old
+       stride), ``unit-jobs`` (refusal cases)
+   * - DR23
+     - With load_frac = 0, FB off, four sources at 30 dB, L = 32 and N = 16,
+       the largest diagonal is about 4,001 sigma^2 and the smallest eigenvalue
+       about 0.086 sigma^2. Scaled to the 27-bit word, lambda_min is about 90
+       LSB, and the rounding of R_l alone (about 3.3 LSB) moves w by several
+       percent, beyond any width inside hd_mvdr. Dividing by Re(a^H z) also
+       leaves abs(w^H a - 1) equal to the rounding's imaginary part.
+     - medium
+     - An error budget of the whole MVDR chain in the emulation before the
+       widths are frozen. The 1% target holds for load_frac of 1 and up (d at
+       least trace / 65,536), and the error at load_frac = 0 is measured and
+       stated with no target. w = z / (a^H z) with the complex divisor.
+     - The MVDR error budget over 2,000 scenes of each build with load_frac
+       from 1 up, a second run at load_frac = 0 reported,
+       ``accuracy_weights`` on the RTL, and the distortionless check on every
+       vector
+
+The QR occupancy of a weights job (about 1,200 to 1,460 cycles against
+1,536), the three new memory sizes, the record lengths of 336 bytes (large)
+and 172 bytes (small), and a DoA job behind a weights job in the 1:3 mix,
+which is not delayed in hd_mvdr, were also checked and showed no fault.
