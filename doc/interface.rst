@@ -377,9 +377,9 @@ Indices run modulo 2^16. Descriptor i is read from ``DESC_BASE + 64 * (i mod
 size)`` and its record is written to ``CPL_BASE + slot * (i mod size)`` with
 ring index i, where size is ``2^RING_SIZE`` for both rings. The slot is 64
 bytes, and for a ring with WEIGHTS it is the completion slot of the weights
-record (512 bytes large, 256 small). The completion ring of a weights ring
-must start on a multiple of its slot, so that no record crosses a 4 KB
-boundary. A write to DESC_CONS also sets CPL_PROD to the same value.
+record (512 bytes large, 256 small). For a weights ring the bits of
+CPL_BASE below the slot size are taken as zero, so that no record crosses a
+4 KB boundary. A write to DESC_CONS also sets CPL_PROD to the same value.
 RING_SIZE, DESC_CONS and REC_COUNTER take a write only while RING_CTRL.ENABLE
 is clear and RING_STATUS.IDLE is set, and refuse it otherwise (see register writes during
 operation). RING_SIZE is also refused while the ring holds a prefetched

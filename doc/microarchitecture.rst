@@ -145,7 +145,8 @@ makes the bank VALID when it is ``E2eOk`` and INVALID otherwise. Codeword c,
 element n is payload byte ``4 * (c * NumCh + n)``. Bank word ``c * WordsPerCw +
 w`` holds elements ``w * MatchElems`` to ``w * MatchElems + MatchElems - 1``.
 hd_match lowers the in-use count with ``use_dec_o`` when a job that has
-``bank_held`` leaves it.
+``bank_held`` and no weights leaves it. hd_mvdr lowers it for a weights job
+(see the MVDR path).
 
 A bank word holds its samples in the low bits (sample e in bits ``32e`` to
 ``32e + 31``) and their check bits above all the data (bits ``W + 7e`` to
