@@ -199,11 +199,11 @@ module hd_qr_shadow
   logic [QrW-1:0] threshold;
   logic [RankW-1:0] rank;
   logic [QrW-1:0] head_rdiag;
-  logic [15:0] rank_frac_q;
+  logic [RatioW-1:0] rank_frac_q;
   logic [QrW-1:0] rank_floor_q;
 
   assign head_rdiag = rdiag_q[bank_q][ptr_q];
-  assign threshold  = QrW'(((QrW + 16)'(rank_frac_q) * (QrW + 16)'(max_final_q)) >> 16);
+  assign threshold  = QrW'(((QrW + RatioW)'(rank_frac_q) * (QrW + RatioW)'(max_final_q)) >> RatioW);
 
   always_comb begin
     rank = '0;
