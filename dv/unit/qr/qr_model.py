@@ -104,26 +104,24 @@ def round_qh(value):
     return np.clip(value, -limit, limit)
 
 
-def array_qr(basis, floor):
-    """Row-wise Givens QR of [B | I] as hd_qr computes it.
+def givens_rows(rows_re, rows_im, procs):
+    """Rows through the first procs row processors, processor k vectoring column k.
 
-    Returns r_kk, the valid flag of every row and Q^H (Kb x N, a unit row has norm QH_SCALE).
-    Element 0 of every processor row is the vectoring element, the rest are rotated.
+    Returns the final stored row of every processor (columns k on) and the residual rows that
+    leave the last processor (columns procs on). Element 0 of every processor row is the
+    vectoring element, the rest are rotated, and the first row finds the stored row at zero.
     """
-    num_ch, num_basis = basis.shape
-    width = num_basis + num_ch
-    store_re = np.zeros((num_basis, width), dtype=np.int64)
-    store_im = np.zeros((num_basis, width), dtype=np.int64)
-    rdiag = np.zeros(num_basis, dtype=np.int64)
-    valid = np.zeros(num_basis, dtype=bool)
-    qh = np.zeros((num_basis, num_ch), dtype=complex)
-    for i in range(num_ch):
-        res_re = np.zeros(width, dtype=np.int64)
-        res_im = np.zeros(width, dtype=np.int64)
-        res_re[:num_basis] = basis[i].real.astype(np.int64)
-        res_im[:num_basis] = basis[i].imag.astype(np.int64)
-        res_re[num_basis + i] = IDENTITY
-        for k in range(num_basis):
+    count, width = rows_re.shape
+    store_re = np.zeros((procs, width), dtype=np.int64)
+    store_im = np.zeros((procs, width), dtype=np.int64)
+    final_re = np.zeros((procs, width), dtype=np.int64)
+    final_im = np.zeros((procs, width), dtype=np.int64)
+    left_re = np.zeros((count, width - procs), dtype=np.int64)
+    left_im = np.zeros((count, width - procs), dtype=np.int64)
+    for i in range(count):
+        res_re = rows_re[i].astype(np.int64)
+        res_im = rows_im[i].astype(np.int64)
+        for k in range(procs):
             cols = slice(k, width)
 
             # phase of the leading element, then the whole row
@@ -140,18 +138,76 @@ def array_qr(basis, floor):
             new_re, out_re = rotate(old_re, phase_re, givens, PHASE_FRAC, 0)
             new_im, out_im = rotate(old_im, phase_im, givens, PHASE_FRAC, 0)
 
-            if i < num_ch - 1:
+            if i < count - 1:
                 store_re[k, cols] = new_re
                 store_im[k, cols] = new_im
             else:
-                rdiag[k] = max(int(new_re[0]), 0)
-                valid[k] = rdiag[k] >= floor
-                if valid[k]:
-                    ident = slice(num_basis - k, num_basis - k + num_ch)
-                    qh[k] = round_qh(new_re[ident]) + 1j * round_qh(new_im[ident])
+                final_re[k, cols] = new_re
+                final_im[k, cols] = new_im
             res_re[k + 1:] = out_re[1:]
             res_im[k + 1:] = out_im[1:]
+        left_re[i] = res_re[procs:]
+        left_im[i] = res_im[procs:]
+    return final_re, final_im, left_re, left_im
+
+
+def array_qr(basis, floor):
+    """Row-wise Givens QR of [B | I] as hd_qr computes it.
+
+    Returns r_kk, the valid flag of every row and Q^H (Kb x N, a unit row has norm QH_SCALE).
+    """
+    num_ch, num_basis = basis.shape
+    width = num_basis + num_ch
+    rows_re = np.zeros((num_ch, width), dtype=np.int64)
+    rows_im = np.zeros((num_ch, width), dtype=np.int64)
+    rows_re[:, :num_basis] = basis.real.astype(np.int64)
+    rows_im[:, :num_basis] = basis.imag.astype(np.int64)
+    rows_re[:, num_basis:] = IDENTITY * np.eye(num_ch, dtype=np.int64)
+    final_re, final_im, _, _ = givens_rows(rows_re, rows_im, num_basis)
+
+    rdiag = np.zeros(num_basis, dtype=np.int64)
+    valid = np.zeros(num_basis, dtype=bool)
+    qh = np.zeros((num_basis, num_ch), dtype=complex)
+    for k in range(num_basis):
+        rdiag[k] = max(int(final_re[k, k]), 0)
+        valid[k] = rdiag[k] >= floor
+        if valid[k]:
+            ident = slice(num_basis, num_basis + num_ch)
+            qh[k] = round_qh(final_re[k, ident]) + 1j * round_qh(final_im[k, ident])
     return rdiag, valid, qh
+
+
+def mvdr_pass(matrix, floor, procs):
+    """QR of [R_l | I] as the MVDR pass of hd_qr computes it, with procs row processors.
+
+    For N > procs the rows that leave the last processor, all but the first procs of them,
+    enter the array again as a second sweep over the remaining columns, their augmented part
+    as data. Every row is kept, so floor has no effect here. Returns U (N x N, upper, real
+    non-negative diagonal) and Q^H (N x N, a unit row has norm IDENTITY) at the QR word.
+    """
+    del floor
+    num_ch = matrix.shape[0]
+    rows_re = np.zeros((num_ch, 2 * num_ch), dtype=np.int64)
+    rows_im = np.zeros((num_ch, 2 * num_ch), dtype=np.int64)
+    rows_re[:, :num_ch] = np.asarray(matrix).real.astype(np.int64)
+    rows_im[:, :num_ch] = np.asarray(matrix).imag.astype(np.int64)
+    rows_re[:, num_ch:] = IDENTITY * np.eye(num_ch, dtype=np.int64)
+
+    upper = np.zeros((num_ch, num_ch), dtype=complex)
+    qh = np.zeros((num_ch, num_ch), dtype=complex)
+    base = 0
+    while base < num_ch:
+        used = min(num_ch - base, procs)
+        final_re, final_im, left_re, left_im = givens_rows(rows_re, rows_im, used)
+        width = num_ch - base
+        for k in range(used):
+            row = base + k
+            upper[row, row:] = final_re[k, k:width] + 1j * final_im[k, k:width]
+            upper[row, row] = max(int(final_re[k, k]), 0)
+            qh[row] = final_re[k, width:] + 1j * final_im[k, width:]
+        rows_re, rows_im = left_re[used:], left_im[used:]
+        base += used
+    return upper, qh
 
 
 def rank_of(rdiag, floor, frac):
