@@ -33,6 +33,8 @@ rtl/common/hd_cordic_stage.sv
 rtl/qr/hd_qr_cordic.sv
 rtl/qr/hd_qr_proc.sv
 rtl/qr/hd_qr_shadow.sv
+rtl/qr/hd_qr_mvdr.sv
+rtl/qr/hd_qr_factor.sv
 rtl/qr/hd_qr.sv
 rtl/cb/hd_cb.sv
 rtl/match/hd_match.sv

@@ -27,6 +27,18 @@ module hd_qr
     output logic qh_first_o,
     output logic qh_last_o,
 
+    // MVDR matrix of hd_cov, read two cycles ahead and released after the last read
+    input logic mvdr_full_i,
+    output logic mvdr_rd_en_o,
+    output logic [MvdrAddrW-1:0] mvdr_rd_addr_o,
+    input hd_cplx_qr_t mvdr_rd_data_i,
+    output logic mvdr_release_o,
+
+    // MVDR factor, one per weights token
+    output logic fac_valid_o,
+    input logic fac_ready_i,
+    output hd_fac_t fac_o,
+
     output hd_stage_mon_t stage_mon_o
 );
 
@@ -34,6 +46,7 @@ module hd_qr
   localparam int unsigned ChW = $clog2(Cfg.NumCh + 1);
 
   hd_qr_shadow_wr_t [Procs-1:0] shadow_wr;
+  hd_qr_factor_wr_t [Procs-1:0] factor_wr;
   hd_qr_elem_t link[Procs+1];
   logic [QrW-1:0] link_floor[Procs+1];
   logic [NumBanks-1:0] bank_reserved;
@@ -51,8 +64,12 @@ module hd_qr
   logic [KbW-1:0] in_kb;
   logic [ChW-1:0] in_ch;
   logic [ChW-1:0] row_count_q;
+  logic weights_last;
+  logic mvdr_idle;
+  logic fac_token_ready;
 
   assign faulty = (row_job_i.fault != FaultNone);
+  assign weights_last = row_job_i.weights && row_last_i;
 
   always_comb begin
     in_kb = row_job_i.num_basis;
@@ -89,10 +106,11 @@ module hd_qr
   assign frame_end = (feed_elem_q == feed_frame_q - 1'b1);
 
   // Only the last row of a job writes shadow rows, so it alone waits for a free shadow bank and
-  // the processors never wait for the output. Ready therefore depends on row_last_i.
+  // the processors never wait for the output. Ready therefore depends on row_last_i. The last
+  // row of a weights job also needs a place for its factor token.
   assign bank_free = !bank_reserved[next_bank_q];
-  assign row_ready_o = token_ready && (!feed_busy_q || frame_end)
-      && (!row_last_i || faulty || bank_free);
+  assign row_ready_o = token_ready && (!feed_busy_q || frame_end) && mvdr_idle
+      && (!row_last_i || faulty || bank_free) && (!weights_last || fac_token_ready);
   assign accept = row_valid_i && row_ready_o;
   assign load_row = accept && !faulty;
 
@@ -115,7 +133,7 @@ module hd_qr
       end
     end else if (ident_offset < FrameW'(feed_ch_q)) begin
       feed_elem.valid   = feed_busy_q;
-      feed_elem.tag.col = ColW'(Cfg.NumBasis) + ColW'(ident_offset);
+      feed_elem.tag.col = ColW'(Cfg.NumCh) + ColW'(ident_offset);
       if (ident_offset == FrameW'(feed_ident_q)) begin
         feed_elem.value.re = IdentityValue;
       end
@@ -175,11 +193,44 @@ module hd_qr
     end
   end
 
+  // MVDR pass
+  hd_qr_elem_t mvdr_elem;
+  logic mvdr_pass_start;
+  logic [NumChW-1:0] mvdr_pass_ch;
+  logic mvdr_moved;
+  logic fac_room;
+  logic fac_busy;
+
+  hd_qr_mvdr #(
+      .Cfg(Cfg)
+  ) u_mvdr (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (clear_i),
+      .start_i         (load_row && weights_last),
+      .start_ch_i      (NumChW'(in_ch)),
+      .basis_free_i    (!feed_busy_q || frame_end),
+      .room_i          (fac_room),
+      .idle_o          (mvdr_idle),
+      .pass_start_o    (mvdr_pass_start),
+      .pass_ch_o       (mvdr_pass_ch),
+      .moved_o         (mvdr_moved),
+      .matrix_full_i   (mvdr_full_i),
+      .matrix_rd_en_o  (mvdr_rd_en_o),
+      .matrix_rd_addr_o(mvdr_rd_addr_o),
+      .matrix_rd_data_i(mvdr_rd_data_i),
+      .matrix_release_o(mvdr_release_o),
+      .recirc_i        (link[Procs]),
+      .elem_o          (mvdr_elem)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       link[0] <= '0;
     end else if (clear_i) begin
       link[0] <= '0;
+    end else if (mvdr_elem.valid) begin
+      link[0] <= mvdr_elem;
     end else begin
       link[0] <= feed_elem;
     end
@@ -200,7 +251,8 @@ module hd_qr
         .floor_i (link_floor[k]),
         .out_o   (link[k+1]),
         .floor_o (link_floor[k+1]),
-        .shadow_o(shadow_wr[k])
+        .shadow_o(shadow_wr[k]),
+        .factor_o(factor_wr[k])
     );
   end
 
@@ -231,14 +283,39 @@ module hd_qr
       .busy_o        (out_busy)
   );
 
-  assign stage_mon_o.busy  = feed_busy_q || job_open_q || out_busy;
-  assign stage_mon_o.moved = accept || (qh_valid_o && qh_ready_i);
+  // factor port
+  hd_qr_fac_token_t fac_token;
+
+  assign fac_token = '{seq: row_job_i.wseq, empty: faulty};
+
+  hd_qr_factor #(
+      .Cfg(Cfg)
+  ) u_factor (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .entry_i      (factor_wr),
+      .pass_start_i (mvdr_pass_start),
+      .pass_ch_i    (mvdr_pass_ch),
+      .room_o       (fac_room),
+      .token_valid_i(accept && weights_last),
+      .token_ready_o(fac_token_ready),
+      .token_i      (fac_token),
+      .fac_valid_o  (fac_valid_o),
+      .fac_ready_i  (fac_ready_i),
+      .fac_o        (fac_o),
+      .busy_o       (fac_busy)
+  );
+
+  assign stage_mon_o.busy = feed_busy_q || job_open_q || out_busy || !mvdr_idle || fac_busy;
+  assign stage_mon_o.moved = accept || (qh_valid_o && qh_ready_i) || (fac_valid_o && fac_ready_i)
+      || mvdr_moved;
 
 `ifndef SYNTHESIS
   initial begin
     assert (Cfg.QrProcs == Cfg.NumBasis)
     else $fatal(1, "one row processor per basis column");
-    assert (Cfg.NumBasis + Cfg.NumCh <= (1 << ColW))
+    assert (2 * Cfg.NumCh < (1 << ColW))
     else $fatal(1, "column index too narrow");
     assert (FrameMin < (1 << FrameW))
     else $fatal(1, "frame counter too narrow");
@@ -267,6 +344,10 @@ module hd_qr
     !clear_i && feed_busy_q && !frame_end && !load_row |=> feed_elem_q == $past(
       feed_elem_q
   ) + 1'b1);
+
+  a_one_feed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    !(mvdr_elem.valid && feed_elem.valid));
 
   a_frame_covers_row :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)

@@ -37,11 +37,17 @@ package hd_qr_pkg;
   localparam int unsigned QhDrop = QrW - QhW;
   localparam int unsigned QhHalf = (QhDrop == 0) ? 0 : 1 << (QhDrop - 1);
 
-  localparam int unsigned ColW = 5;
+  localparam int unsigned ColW = 6;
   localparam int unsigned KbW = 4;
   localparam int unsigned FrameW = 6;
   localparam int unsigned NumBanks = 2;
 
+  // The MVDR matrix of hd_cov is read with this latency. Recirculated rows are aligned to it.
+  localparam int unsigned MatrixReadLatency = 2;
+
+  // Matrix columns are numbered from 0 and the augmented columns of Q^H from Cfg.NumCh, in
+  // every pass. mvdr sends a pass's finished rows to the factor port, recirc makes the last
+  // processor pass its residual rows on, and upper marks the second sweep.
   typedef struct packed {
     logic [ColW-1:0] col;
     logic first;
@@ -49,6 +55,9 @@ package hd_qr_pkg;
     logic row_end;
     logic bank;
     logic [KbW-1:0] kb;
+    logic mvdr;
+    logic recirc;
+    logic upper;
   } hd_qr_tag_t;
 
   typedef struct packed {
@@ -68,5 +77,29 @@ package hd_qr_pkg;
     logic [QrW-1:0] rdiag;
     hd_cplx_qr_t value;
   } hd_qr_shadow_wr_t;
+
+  // finished entry of an MVDR pass, one processor at a time
+  typedef struct packed {
+    logic write;
+    logic last;
+    logic upper;
+    logic [ColW-1:0] col;
+    hd_cplx_qr_t value;
+  } hd_qr_factor_wr_t;
+
+  // factor entry as it waits for the factor port
+  typedef struct packed {
+    logic last;
+    logic qh;
+    logic [ChIdxW-1:0] row;
+    logic [ChIdxW-1:0] col;
+    hd_cplx_qr_t value;
+  } hd_qr_fac_entry_t;
+
+  // one factor per weights token, empty when the token arrived with its fault set
+  typedef struct packed {
+    logic [WeightSeqW-1:0] seq;
+    logic empty;
+  } hd_qr_fac_token_t;
 
 endpackage

@@ -15,10 +15,11 @@ module hd_qr_proc
     output hd_qr_elem_t out_o,
     output logic [QrW-1:0] floor_o,
 
-    output hd_qr_shadow_wr_t shadow_o
+    output hd_qr_shadow_wr_t shadow_o,
+    output hd_qr_factor_wr_t factor_o
 );
 
-  localparam int unsigned Depth = Cfg.NumBasis - Index + Cfg.NumCh;
+  localparam int unsigned Depth = 2 * Cfg.NumCh - Index;
   localparam int unsigned TagW = $bits(hd_qr_tag_t);
   localparam int unsigned AddrW = $clog2(Depth);
   localparam int unsigned WideW = QrW + PhaseFrac;
@@ -255,21 +256,34 @@ module hd_qr_proc
   end
 
   // shadow row
+  logic basis_last;
+
+  assign basis_last = re_valid && re_tag.last && !re_tag.mvdr;
+
   always_comb begin
-    shadow_o.start  = wb_start;
-    shadow_o.write  = re_valid && re_tag.last && (re_tag.col >= ColW'(Cfg.NumBasis));
-    shadow_o.done   = re_valid && re_tag.last && re_tag.row_end;
+    shadow_o.start  = wb_start && !re_tag.mvdr;
+    shadow_o.write  = basis_last && (re_tag.col >= ColW'(Cfg.NumCh));
+    shadow_o.done   = basis_last && re_tag.row_end;
     shadow_o.bank   = re_tag.bank;
     shadow_o.row_ok = re_vec ? rdiag_ok : row_ok_q;
-    shadow_o.index  = re_tag.col - ColW'(Cfg.NumBasis);
+    shadow_o.index  = re_tag.col - ColW'(Cfg.NumCh);
     shadow_o.rdiag  = rdiag;
     shadow_o.value  = '{re: re_x, im: im_x};
   end
 
-  // residual row to the next processor
+  // factor entry of an MVDR pass
+  always_comb begin
+    factor_o.write = re_valid && re_tag.last && re_tag.mvdr;
+    factor_o.last  = re_tag.row_end && !re_tag.recirc && (re_tag.kb == KbW'(Index + 1));
+    factor_o.upper = re_tag.upper;
+    factor_o.col   = re_tag.col;
+    factor_o.value = re_vec ? '{re: rdiag, im: '0} : '{re: re_x, im: im_x};
+  end
+
+  // residual row to the next processor, or from the last one into the recirculation buffer
   logic forward;
 
-  assign forward = re_valid && !re_vec && (re_tag.kb > KbW'(Index + 1));
+  assign forward = re_valid && !re_vec && ((re_tag.kb > KbW'(Index + 1)) || re_tag.recirc);
 
   logic out_valid_q;
   hd_qr_tag_t out_tag_q;

@@ -382,6 +382,8 @@ module hd_doa
       .stage_mon_o(stage_mon[StageCov])
   );
 
+  // the MVDR ports of hd_qr stay open until hd_cov and hd_mvdr drive them
+  /* verilator lint_off PINCONNECTEMPTY */
   hd_qr #(
       .Cfg(Cfg)
   ) u_qr (
@@ -402,8 +404,17 @@ module hd_doa
       .qh_row_valid_o(qh_row_valid),
       .qh_first_o    (qh_first),
       .qh_last_o     (qh_last),
+      .mvdr_full_i   (1'b0),
+      .mvdr_rd_en_o  (),
+      .mvdr_rd_addr_o(),
+      .mvdr_rd_data_i('0),
+      .mvdr_release_o(),
+      .fac_valid_o   (),
+      .fac_ready_i   (1'b1),
+      .fac_o         (),
       .stage_mon_o   (stage_mon[StageQr])
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   hd_cb #(
       .Cfg(Cfg)
