@@ -469,6 +469,129 @@ def make_cases(cfg, rng):
     return cases
 
 
+# MVDR passes
+
+# the MVDR matrix has its largest diagonal entry at the basis's top bit
+MATRIX_TOP = 1 << (QR_W - 5)
+
+
+class WeightsCase(Case):
+    """Case of a weights job: its basis pass, then the MVDR pass of its matrix.
+
+    run names a group driven back to back with every output ready: 1 a mix with DoA jobs,
+    2 the occupancy run, 3 a group whose factor port is held until its last Q^H row is taken.
+    """
+
+    def __init__(self, name, basis, matrix, fault=0, run=0, weights=True):
+        super().__init__(name, basis, fault=fault, gaps=(run == 0))
+        self.weights = weights
+        self.matrix = matrix
+        self.run = run
+        self.wseq = 0
+        self.procs = 0
+
+
+def hermitian_matrix(cov):
+    """Matrix scaled by a power of two to put its largest diagonal entry at MATRIX_TOP."""
+    top = float(np.max(np.real(np.diag(cov))))
+    if top <= 0:
+        return np.zeros(cov.shape, dtype=complex)
+    scaled = cov * 2.0 ** np.floor(np.log2(MATRIX_TOP / top))
+    upper = np.triu(np.round(scaled.real) + 1j * np.round(scaled.imag), 1)
+    diag = np.diag(np.round(np.real(np.diag(scaled))))
+    return upper + upper.conj().T + diag
+
+
+def random_matrix(num_ch, rng):
+    data = rng.standard_normal((num_ch, 2 * num_ch)) + 1j * rng.standard_normal((num_ch, 2 * num_ch))
+    return hermitian_matrix(data @ data.conj().T)
+
+
+def rank_one_matrix(num_ch, rng):
+    steer = steering(num_ch, rng.uniform(-1.0, 1.0))
+    return hermitian_matrix(np.outer(steer, steer.conj()))
+
+
+def scene_matrix(num_ch, snr_db, rng, snapshots=32):
+    """Forward-backward covariance of one source at snr_db, without loading."""
+    steer = steering(num_ch, rng.uniform(-1.0, 1.0))[:, None]
+    power = 10.0 ** (snr_db / 10.0)
+    signal = (rng.standard_normal((1, snapshots))
+              + 1j * rng.standard_normal((1, snapshots))) * np.sqrt(power / 2)
+    noise = (rng.standard_normal((num_ch, snapshots))
+             + 1j * rng.standard_normal((num_ch, snapshots))) * np.sqrt(0.5)
+    data = steer @ signal + noise
+    cov = data @ data.conj().T / snapshots
+    flip = np.eye(num_ch)[::-1]
+    return hermitian_matrix((cov + flip @ cov.conj() @ flip) / 2)
+
+
+def mvdr_cases(cfg, rng):
+    num_ch, num_basis = cfg["num_ch"], cfg["num_basis"]
+    procs = num_basis
+    cases = []
+
+    def weights(name, matrix, **options):
+        size = matrix.shape[0]
+        kb = min(size, num_basis)
+        cases.append(WeightsCase(name, random_basis(size, kb, rng), matrix, **options))
+
+    # sizes around the processor count, then the special matrices
+    for size in sorted({1, 2, procs - 1, procs, procs + 1, num_ch}):
+        weights(f"mvdr_random_n{size}", random_matrix(size, rng))
+    for size in sorted({procs, procs + 1, num_ch}):
+        weights(f"mvdr_zero_n{size}", np.zeros((size, size), dtype=complex))
+        weights(f"mvdr_rank_one_n{size}", rank_one_matrix(size, rng))
+        weights(f"mvdr_one_source_n{size}", scene_matrix(size, 30.0, rng))
+
+    # a weights token poisoned before the array, between two good ones
+    weights("mvdr_poisoned", np.zeros((num_ch, num_ch), dtype=complex), fault=FAULT_SNAP_CRC)
+    weights("mvdr_after_poisoned", random_matrix(num_ch, rng))
+
+    # DoA and weights jobs back to back
+    for index, kind in enumerate("dwddwwdw"):
+        matrix = scene_matrix(num_ch, 30.0, rng) if kind == "w" else None
+        basis = random_basis(num_ch, num_basis, rng)
+        if matrix is None:
+            cases.append(WeightsCase(f"mix_{index}_doa", basis, None, run=1, weights=False))
+        else:
+            cases.append(WeightsCase(f"mix_{index}_weights", basis, matrix, run=1))
+
+    # factor port held while DoA jobs pass behind a weights job
+    cases.append(WeightsCase("hold_weights", random_basis(num_ch, num_basis, rng),
+                             random_matrix(num_ch, rng), run=3))
+    for index in range(3):
+        cases.append(WeightsCase(f"hold_doa_{index}", random_basis(num_ch, num_basis, rng), None,
+                                 run=3, weights=False))
+
+    # occupancy of weights jobs at the largest size
+    for index in range(4):
+        cases.append(WeightsCase(f"occupancy_{index}", random_basis(num_ch, num_basis, rng),
+                                 random_matrix(num_ch, rng), run=2))
+
+    wseq = 0
+    for case in cases:
+        case.procs = procs
+        if case.weights:
+            case.wseq = wseq
+            wseq = (wseq + 1) % 16
+    return cases
+
+
+def mvdr_lines(case):
+    """Weights line, matrix, U and Q^H of a weights case, nothing for another case."""
+    if not isinstance(case, WeightsCase):
+        return []
+    lines = [f"m {int(case.weights)} {case.wseq} {case.run}"]
+    if not case.weights:
+        return lines
+    upper, qh = mvdr_pass(case.matrix, RANK_FLOOR, case.procs)
+    for label, rows in (("r", case.matrix), ("u", upper), ("h", qh)):
+        for row in rows:
+            lines.append(f"{label} " + " ".join(f"{int(v.real)} {int(v.imag)}" for v in row))
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("build", choices=sorted(BUILDS))
@@ -480,6 +603,7 @@ def main():
     floor = RANK_FLOOR
     rng = np.random.default_rng(args.seed)
     cases = make_cases(cfg, rng)
+    cases += mvdr_cases(cfg, np.random.default_rng([args.seed, 1]))
 
     lines = []
     scenes = ErrorFigures()
@@ -508,6 +632,7 @@ def main():
         for k in range(num_basis):
             parts = " ".join(f"{int(v.real)} {int(v.imag)}" for v in qh[k])
             lines.append(f"q {rdiag[k]} {int(valid[k])} {parts}")
+        lines += mvdr_lines(case)
     lines.append("end")
 
     with open(args.out, "w", encoding="ascii") as handle:
@@ -515,6 +640,8 @@ def main():
 
     print(f"qr_model: {len(cases)} cases for the {args.build} build, {ITERS} micro-rotations, "
           f"{FRAC} fraction bits, Q^H of {QH_W} bits, RANK_FLOOR {floor:#x}")
+    print(f"qr_model: {sum(1 for case in cases if getattr(case, 'weights', False))} weights jobs "
+          f"with their MVDR pass")
     scenes.report("scenes")
     random.report("random bases")
     worst = max(residues)
