@@ -45,6 +45,7 @@ module hd_cov
   localparam int unsigned FifoDepth = 4;
   localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);
   localparam int unsigned GuardBits = 4;
+  localparam int unsigned ShiftW = 8;
   localparam int signed TargetMsb = QrW - 1 - GuardBits;
 
   typedef struct packed {
@@ -89,7 +90,9 @@ module hd_cov
     cell_map_t map;
     int t;
     t = 0;
-    for (int c = 0; c < Cells; c++) map[c] = '0;
+    for (int c = 0; c < Cells; c++) begin
+      map[c] = '0;
+    end
     for (int i = 0; i < Cfg.NumCh; i++) begin
       for (int k = 0; k <= i; k++) begin
         map[t] = ChW'(column ? k : i);
@@ -104,7 +107,9 @@ module hd_cov
 
   function automatic tri_table_t tri_table();
     tri_table_t table_out;
-    for (int n = 0; n < Cfg.NumCh; n++) table_out[n] = CellW'(n * (n + 1) / 2);
+    for (int n = 0; n < Cfg.NumCh; n++) begin
+      table_out[n] = CellW'(n * (n + 1) / 2);
+    end
     return table_out;
   endfunction
 
@@ -112,7 +117,9 @@ module hd_cov
     slot_table_t table_out;
     for (int n = 0; n <= Cfg.NumCh; n++) begin
       table_out[n] = SlotW'((n * (n + 1) / 2 + Macs - 1) / Macs);
-      if (n == 0) table_out[n] = SlotW'(1);
+      if (n == 0) begin
+        table_out[n] = SlotW'(1);
+      end
     end
     return table_out;
   endfunction
@@ -187,10 +194,15 @@ module hd_cov
         proc_first_q <= vec_first_i;
         proc_last_q  <= vec_last_i;
         slot_q       <= '0;
-        if (vec_first_i) slot_count_q <= slot_count_in;
+        if (vec_first_i) begin
+          slot_count_q <= slot_count_in;
+        end
       end else if (proc_valid_q) begin
-        if (slot_end) proc_valid_q <= 1'b0;
-        else slot_q <= slot_q + 1'b1;
+        if (slot_end) begin
+          proc_valid_q <= 1'b0;
+        end else begin
+          slot_q <= slot_q + 1'b1;
+        end
       end
       a1_valid_q <= proc_valid_q;
       a2_valid_q <= a1_valid_q;
@@ -199,7 +211,9 @@ module hd_cov
   end
 
   always_ff @(posedge clk_i) begin
-    if (vec_data) x_q <= vec_i;
+    if (vec_data) begin
+      x_q <= vec_i;
+    end
 
     // operands
     a1_slot_q  <= slot_q;
@@ -245,7 +259,9 @@ module hd_cov
       base = '0;
       for (int s = 0; s < Slots; s++) begin
         if (a3_valid_q && (32'(a3_slot_q) == s)) begin
-          if (!a3_first_q) base = acc_q[s*Macs+m];
+          if (!a3_first_q) begin
+            base = acc_q[s*Macs+m];
+          end
           acc_we[s*Macs+m] = 1'b1;
         end
       end
@@ -256,7 +272,9 @@ module hd_cov
 
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < Cells; c++) begin
-      if (acc_we[c]) acc_q[c] <= acc_sum[c%Macs];
+      if (acc_we[c]) begin
+        acc_q[c] <= acc_sum[c%Macs];
+      end
     end
   end
 
@@ -267,7 +285,7 @@ module hd_cov
   logic [1:0] half_full_q;
   logic [1:0] half_fault_q;
   hd_job_t [1:0] half_job_q;
-  logic signed [1:0][7:0] half_shift_q;
+  logic signed [1:0][ShiftW-1:0] half_shift_q;
   logic write_half_q;
   logic read_half_q;
   logic extract_busy;
@@ -300,11 +318,16 @@ module hd_cov
     end else if (clear_i) begin
       state_q <= CovAcc;
     end else begin
-      if (vec_fire) job_q <= vec_job_i;
+      if (vec_fire) begin
+        job_q <= vec_job_i;
+      end
       unique case (state_q)
         CovAcc: begin
-          if (vec_fire && (vec_job_i.fault != FaultNone)) state_q <= CovFault;
-          else if (proc_valid_q && slot_end && proc_last_q && !vec_fire) state_q <= CovDrain;
+          if (vec_fire && (vec_job_i.fault != FaultNone)) begin
+            state_q <= CovFault;
+          end else if (proc_valid_q && slot_end && proc_last_q && !vec_fire) begin
+            state_q <= CovDrain;
+          end
         end
         CovDrain: begin
           ext_row_q <= '0;
@@ -325,7 +348,9 @@ module hd_cov
           end
         end
         CovFault: begin
-          if (half_free) state_q <= CovAcc;
+          if (half_free) begin
+            state_q <= CovAcc;
+          end
         end
         default: state_q <= CovAcc;
       endcase
@@ -425,8 +450,12 @@ module hd_cov
     e2_entry_q <= '0;
     e2_mirror_q <= '0;
     for (int c = 0; c < Cells; c++) begin
-      if (e1_cell_q == CellW'(c)) e2_entry_q <= acc_q[c];
-      if (e1_mirror_q == CellW'(c)) e2_mirror_q <= acc_q[c];
+      if (e1_cell_q == CellW'(c)) begin
+        e2_entry_q <= acc_q[c];
+      end
+      if (e1_mirror_q == CellW'(c)) begin
+        e2_mirror_q <= acc_q[c];
+      end
     end
 
     e2_conj_q        <= e1_conj_q;
@@ -461,12 +490,14 @@ module hd_cov
   end
 
   // scale of the finished half
-  logic signed [7:0] fin_shift;
+  logic signed [ShiftW-1:0] fin_shift;
 
   always_comb begin
     fin_shift = '0;
     for (int b = 0; b < MagW; b++) begin
-      if (mag_or_q[b]) fin_shift = 8'(TargetMsb - b);
+      if (mag_or_q[b]) begin
+        fin_shift = ShiftW'(TargetMsb - b);
+      end
     end
   end
 
@@ -509,8 +540,8 @@ module hd_cov
   logic o2_first_q;
   logic o2_last_q;
   logic o2_fault_q;
-  logic signed [7:0] o1_shift_q;
-  logic signed [7:0] o2_shift_q;
+  logic signed [ShiftW-1:0] o1_shift_q;
+  logic signed [ShiftW-1:0] o2_shift_q;
   logic [BasisW:0] o1_cols_q;
   logic [BasisW:0] o2_cols_q;
   pre_t [Cfg.NumBasis-1:0] o2_pre_q;
@@ -561,7 +592,9 @@ module hd_cov
       end
       if (out_issue) begin
         out_row_q <= out_row_q + 1'b1;
-        if (out_issue_last) out_issued_q <= 1'b1;
+        if (out_issue_last) begin
+          out_issued_q <= 1'b1;
+        end
       end
       if (half_drop) begin
         half_full_q[read_half_q] <= 1'b0;
