@@ -27,6 +27,7 @@ rtl/e2e/hd_e2e_slots.sv
 rtl/e2e/hd_e2e_rec.sv
 rtl/e2e/hd_e2e.sv
 rtl/cond/hd_cond.sv
+rtl/cov/hd_cov_mvdr.sv
 rtl/cov/hd_cov.sv
 rtl/common/hd_add_split.sv
 rtl/common/hd_cordic_stage.sv

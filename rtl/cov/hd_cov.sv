@@ -23,6 +23,13 @@ module hd_cov
     output logic row_first_o,
     output logic row_last_o,
 
+    // MVDR matrix buffer
+    output logic mvdr_full_o,
+    input logic mvdr_rd_en_i,
+    input logic [MvdrAddrW-1:0] mvdr_rd_addr_i,
+    output hd_cplx_qr_t mvdr_rd_data_o,
+    input logic mvdr_release_i,
+
     output hd_stage_mon_t stage_mon_o
 );
 
@@ -76,11 +83,15 @@ module hd_cov
     logic last;
   } row_beat_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     CovAcc,
     CovDrain,
     CovExtract,
-    CovFault
+    CovFault,
+    CovDiag,
+    CovScale,
+    CovMatrix,
+    CovWrite
   } cov_state_e;
 
   // lower-triangle entry of each MAC cell, row by row
@@ -295,28 +306,67 @@ module hd_cov
   logic half_drop;
   logic ext_start;
 
-  assign half_free = !half_full_q[write_half_q] && !extract_busy && !fin_q;
-  assign ext_start = (state_q == CovDrain) && !acc_busy && half_free;
+  // A weights token writes its matrix before its basis, while the accumulators still hold it.
+  logic mvdr_done_q;
+  logic mvdr_need;
+  logic mvdr_start;
+  logic mvdr_full;
+  logic mvdr_busy;
+  logic mvdr_scale_valid;
+  logic m1_valid_q;
+  logic m2_valid_q;
+  logic m3_valid_q;
 
-  // extraction counters
+  assign half_free = !half_full_q[write_half_q] && !extract_busy && !fin_q;
+  assign mvdr_need = job_q.weights && !mvdr_done_q;
+  assign mvdr_start = (state_q == CovDrain) && !acc_busy && mvdr_need && !mvdr_full && !mvdr_busy &&
+                      !extract_busy;
+  assign ext_start = (state_q == CovDrain) && !acc_busy && half_free && !mvdr_need;
+
+  // extraction counters, the row counter shared with the matrix passes
   logic [ChW-1:0] ext_row_q;
   logic [BasisW-1:0] ext_col_q;
+  logic [ChW-1:0] mvdr_col_q;
   logic ext_last;
   logic ext_issue;
+  logic mvdr_row_last;
+  logic mvdr_col_last;
+  logic mvdr_issue;
+  logic mvdr_issue_last;
+  logic [ChW-1:0] rd_row;
+  logic [ChW-1:0] rd_col;
 
   assign ext_issue = (state_q == CovExtract);
   assign ext_last = (ext_row_q == ChW'(ext_job_q.num_ch - 1'b1)) &&
                     (ext_col_q == BasisW'(ext_job_q.num_basis - 1'b1));
+  assign mvdr_row_last = (ext_row_q == ChW'(ext_job_q.num_ch - 1'b1));
+  assign mvdr_col_last = (mvdr_col_q == ChW'(ext_job_q.num_ch - 1'b1));
+  assign mvdr_issue = (state_q == CovDiag) || (state_q == CovMatrix);
+  assign mvdr_issue_last = mvdr_row_last && ((state_q == CovDiag) || mvdr_col_last);
+
+  always_comb begin
+    rd_row = ext_row_q;
+    if (state_q == CovDiag) begin
+      rd_col = ext_row_q;
+    end else if (state_q == CovMatrix) begin
+      rd_col = mvdr_col_q;
+    end else begin
+      rd_col = ChW'(ext_col_q);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= CovAcc;
-      job_q     <= '0;
-      ext_job_q <= '0;
-      ext_row_q <= '0;
-      ext_col_q <= '0;
+      state_q     <= CovAcc;
+      job_q       <= '0;
+      ext_job_q   <= '0;
+      ext_row_q   <= '0;
+      ext_col_q   <= '0;
+      mvdr_col_q  <= '0;
+      mvdr_done_q <= 1'b0;
     end else if (clear_i) begin
-      state_q <= CovAcc;
+      state_q     <= CovAcc;
+      mvdr_done_q <= 1'b0;
     end else begin
       if (vec_fire) begin
         job_q <= vec_job_i;
@@ -330,11 +380,45 @@ module hd_cov
           end
         end
         CovDrain: begin
-          ext_row_q <= '0;
-          ext_col_q <= '0;
-          if (ext_start) begin
+          ext_row_q  <= '0;
+          ext_col_q  <= '0;
+          mvdr_col_q <= '0;
+          if (mvdr_start) begin
             ext_job_q <= job_q;
-            state_q   <= CovExtract;
+            state_q   <= CovDiag;
+          end else if (ext_start) begin
+            ext_job_q   <= job_q;
+            mvdr_done_q <= 1'b0;
+            state_q     <= CovExtract;
+          end
+        end
+        CovDiag: begin
+          if (mvdr_row_last) begin
+            ext_row_q <= '0;
+            state_q   <= CovScale;
+          end else begin
+            ext_row_q <= ext_row_q + 1'b1;
+          end
+        end
+        CovScale: begin
+          if (mvdr_scale_valid) begin
+            state_q <= CovMatrix;
+          end
+        end
+        CovMatrix: begin
+          if (mvdr_issue_last) begin
+            state_q <= CovWrite;
+          end else if (mvdr_col_last) begin
+            mvdr_col_q <= '0;
+            ext_row_q  <= ext_row_q + 1'b1;
+          end else begin
+            mvdr_col_q <= mvdr_col_q + 1'b1;
+          end
+        end
+        CovWrite: begin
+          if (!mvdr_busy && !m1_valid_q && !m2_valid_q && !m3_valid_q) begin
+            mvdr_done_q <= 1'b1;
+            state_q     <= CovDrain;
           end
         end
         CovExtract: begin
@@ -381,6 +465,51 @@ module hd_cov
   sum_t e3_sum_q;
   logic [MagW-1:0] mag_or_q;
 
+  // matrix pass tags along the same pipeline
+  logic m1_diag_pass_q;
+  logic m2_diag_pass_q;
+  logic m3_diag_pass_q;
+  logic m1_last_q;
+  logic m2_last_q;
+  logic m3_last_q;
+  logic m1_on_diag_q;
+  logic m2_on_diag_q;
+  logic m3_on_diag_q;
+  logic [MvdrAddrW-1:0] m1_addr_q;
+  logic [MvdrAddrW-1:0] m2_addr_q;
+  logic [MvdrAddrW-1:0] m3_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m1_valid_q <= 1'b0;
+      m2_valid_q <= 1'b0;
+      m3_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      m1_valid_q <= 1'b0;
+      m2_valid_q <= 1'b0;
+      m3_valid_q <= 1'b0;
+    end else begin
+      m1_valid_q <= mvdr_issue;
+      m2_valid_q <= m1_valid_q;
+      m3_valid_q <= m2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    m1_diag_pass_q <= (state_q == CovDiag);
+    m1_last_q      <= mvdr_issue_last;
+    m1_on_diag_q   <= (rd_row == rd_col);
+    m1_addr_q      <= MvdrAddrW'(32'(rd_row) * Cfg.NumCh + 32'(rd_col));
+    m2_diag_pass_q <= m1_diag_pass_q;
+    m2_last_q      <= m1_last_q;
+    m2_on_diag_q   <= m1_on_diag_q;
+    m2_addr_q      <= m1_addr_q;
+    m3_diag_pass_q <= m2_diag_pass_q;
+    m3_last_q      <= m2_last_q;
+    m3_on_diag_q   <= m2_on_diag_q;
+    m3_addr_q      <= m2_addr_q;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       e1_valid_q <= 1'b0;
@@ -420,13 +549,13 @@ module hd_cov
     logic signed [SumW-1:0] im_b;
 
     // cell addresses, upper entries read as the conjugate of the lower ones
-    mirror_row = ChW'(ext_job_q.num_ch - 1'b1) - ext_row_q;
-    mirror_col = ChW'(ext_job_q.num_ch - 1'b1) - ChW'(ext_col_q);
-    if (ext_row_q >= ChW'(ext_col_q)) begin
-      cell_index = TriBase[ext_row_q] + CellW'(ext_col_q);
+    mirror_row = ChW'(ext_job_q.num_ch - 1'b1) - rd_row;
+    mirror_col = ChW'(ext_job_q.num_ch - 1'b1) - rd_col;
+    if (rd_row >= rd_col) begin
+      cell_index = TriBase[rd_row] + CellW'(rd_col);
       cell_conj  = 1'b0;
     end else begin
-      cell_index = TriBase[ChW'(ext_col_q)] + CellW'(ext_row_q);
+      cell_index = TriBase[rd_col] + CellW'(rd_row);
       cell_conj  = 1'b1;
     end
     e1_cell_q <= cell_index;
@@ -671,10 +800,42 @@ module hd_cov
   assign row_first_o = beat_out.first;
   assign row_last_o = beat_out.last;
 
+  // MVDR matrix
+  hd_cov_mvdr #(
+      .Cfg      (Cfg),
+      .SumW     (SumW),
+      .TargetMsb(TargetMsb),
+      .ShiftW   (ShiftW)
+  ) u_mvdr (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .start_i      (mvdr_start),
+      .load_frac_i  (ext_job_q.load_frac),
+      .diag_valid_i (m3_valid_q && m3_diag_pass_q),
+      .diag_last_i  (m3_last_q),
+      .diag_i       (e3_sum_q.re),
+      .scale_valid_o(mvdr_scale_valid),
+      .entry_valid_i(m3_valid_q && !m3_diag_pass_q),
+      .entry_diag_i (m3_on_diag_q),
+      .entry_last_i (m3_last_q),
+      .entry_addr_i (m3_addr_q),
+      .entry_re_i   (e3_sum_q.re),
+      .entry_im_i   (e3_sum_q.im),
+      .busy_o       (mvdr_busy),
+      .full_o       (mvdr_full),
+      .rd_en_i      (mvdr_rd_en_i),
+      .rd_addr_i    (mvdr_rd_addr_i),
+      .rd_data_o    (mvdr_rd_data_o),
+      .release_i    (mvdr_release_i)
+  );
+
+  assign mvdr_full_o = mvdr_full;
+
   // stage monitor
   assign stage_mon_o.busy = (state_q != CovAcc) || acc_busy || extract_busy || fin_q ||
                             (half_full_q != '0);
-  assign stage_mon_o.moved = vec_fire || row_fire;
+  assign stage_mon_o.moved = vec_fire || row_fire || m3_valid_q;
 
 `ifndef SYNTHESIS
   a_row_stable :
@@ -700,6 +861,22 @@ module hd_cov
 
   a_no_accumulate_in_extract :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) a3_valid_q |-> !e1_valid_q);
+
+  a_no_accumulate_in_matrix :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) a3_valid_q |-> !m1_valid_q);
+
+  a_matrix_apart_from_basis :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    !((e1_valid_q || e2_valid_q || e3_valid_q) && (m1_valid_q || m2_valid_q || m3_valid_q)));
+
+  // the basis of a weights token leaves only after its matrix is in the buffer
+  a_matrix_before_basis :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    ext_start |-> !job_q.weights || (mvdr_done_q && mvdr_full));
+
+  a_wait_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    mvdr_start |-> !mvdr_full && job_q.weights && (job_q.fault == FaultNone));
 
   // the accumulation writes exactly the cells of one slot inside the cell array
   localparam logic [Cells-1:0] SlotCells = {{(Cells - Macs) {1'b0}}, {Macs{1'b1}}};

@@ -364,22 +364,29 @@ module hd_doa
   hd_cov #(
       .Cfg(Cfg)
   ) u_cov (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .clear_i    (clear),
-      .vec_valid_i(vec_valid),
-      .vec_ready_o(vec_ready),
-      .vec_job_i  (vec_job),
-      .vec_i      (vec),
-      .vec_first_i(vec_first),
-      .vec_last_i (vec_last),
-      .row_valid_o(row_valid),
-      .row_ready_i(row_ready),
-      .row_job_o  (row_job),
-      .row_o      (row),
-      .row_first_o(row_first),
-      .row_last_o (row_last),
-      .stage_mon_o(stage_mon[StageCov])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .clear_i       (clear),
+      .vec_valid_i   (vec_valid),
+      .vec_ready_o   (vec_ready),
+      .vec_job_i     (vec_job),
+      .vec_i         (vec),
+      .vec_first_i   (vec_first),
+      .vec_last_i    (vec_last),
+      .row_valid_o   (row_valid),
+      .row_ready_i   (row_ready),
+      .row_job_o     (row_job),
+      .row_o         (row),
+      .row_first_o   (row_first),
+      .row_last_o    (row_last),
+      // verilator lint_off PINCONNECTEMPTY
+      .mvdr_full_o   (),
+      .mvdr_rd_en_i  (1'b0),
+      .mvdr_rd_addr_i('0),
+      .mvdr_rd_data_o(),
+      .mvdr_release_i(1'b0),
+      // verilator lint_on PINCONNECTEMPTY
+      .stage_mon_o   (stage_mon[StageCov])
   );
 
   hd_qr #(

@@ -23,14 +23,26 @@ jobs="-j 2"
 case ${MAKEFLAGS:-} in *jobserver-auth*) jobs= ;; esac
 
 for unit in cond cov cb; do
+  extra=
+  if [ "$unit" = cov ]; then
+    extra="rtl/common/hd_add_split.sv rtl/cov/hd_cov_mvdr.sv"
+  fi
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --top-module "tb_$unit" -GSmall="$small" $common "rtl/$unit/hd_$unit.sv" \
+    --top-module "tb_$unit" -GSmall="$small" $common $extra "rtl/$unit/hd_$unit.sv" \
     "dv/unit/front/tb_$unit.sv" --Mdir "$out/$unit" -o "tb_$unit" $jobs \
     > "$out/build-$unit.log" 2>&1 || { tail -30 "$out/build-$unit.log" >&2; status=1; continue; }
   for seed in $seeds; do
     log=$out/run-$unit-$seed.log
-    if run_sim "$log" "^PASS tb_$unit: [1-9]" "$out/$unit/tb_$unit" +seed="$seed" +verilator+seed+"$seed"; then
-      grep -E "^(PASS|rate)" "$log"
+    cases=
+    if [ "$unit" = cov ]; then
+      # the weights jobs and their matrices come from the emulation
+      rm -f "$out/cov-cases-$seed.txt"
+      python3 dv/unit/front/cov_cases.py "$build" "$out/cov-cases-$seed.txt" --seed "$seed" ||
+        { echo "FAIL tb_cov $build seed $seed: no weights cases"; status=1; continue; }
+      cases=+cases=$out/cov-cases-$seed.txt
+    fi
+    if run_sim "$log" "^PASS tb_$unit: [1-9]" "$out/$unit/tb_$unit" +seed="$seed" +verilator+seed+"$seed" $cases; then
+      grep -E "^(PASS|rate|mvdr)" "$log"
     else
       echo "FAIL tb_$unit $build seed $seed"
       status=1

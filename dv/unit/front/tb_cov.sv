@@ -22,6 +22,12 @@ module tb_cov;
     bit last;
   endclass
 
+  class matrix_expect;
+    int tag;
+    int n;
+    cplx_t values[MaxN][MaxN];
+  endclass
+
   class job_case;
     int n;
     int kb;
@@ -29,7 +35,10 @@ module tb_cov;
     bit fb;
     int amplitude;
     bit fault;
+    bit weights;
+    int load_frac;
     hd_cplx16_t data[$][MaxN];
+    cplx_t matrix[MaxN][MaxN];
 
     function hd_job_t token(int tag);
       hd_job_t job;
@@ -38,6 +47,8 @@ module tb_cov;
       job.num_ch = 5'(n);
       job.num_basis = 4'(kb);
       job.fb_en = fb;
+      job.weights = weights;
+      job.load_frac = 16'(load_frac);
       if (fault) job.fault = FaultSnapCrc;
       return job;
     endfunction
@@ -61,6 +72,11 @@ module tb_cov;
   logic row_first;
   logic row_last;
   hd_stage_mon_t stage_mon;
+  logic mvdr_full;
+  logic mvdr_rd_en = 1'b0;
+  logic [MvdrAddrW-1:0] mvdr_rd_addr = '0;
+  hd_cplx_qr_t mvdr_rd_data;
+  logic mvdr_release = 1'b0;
 
   always #5 clk = !clk;
 
@@ -82,6 +98,11 @@ module tb_cov;
       .row_o      (row),
       .row_first_o(row_first),
       .row_last_o (row_last),
+      .mvdr_full_o(mvdr_full),
+      .mvdr_rd_en_i(mvdr_rd_en),
+      .mvdr_rd_addr_i(mvdr_rd_addr),
+      .mvdr_rd_data_o(mvdr_rd_data),
+      .mvdr_release_i(mvdr_release),
       .stage_mon_o(stage_mon)
   );
 
@@ -212,10 +233,34 @@ module tb_cov;
     return jc;
   endfunction
 
+  // MVDR matrices expected in token order, each read once its basis has started
+  matrix_expect matrices[$];
+  int matrices_ready = 0;
+  int matrices_checked = 0;
+  int matrix_words = 0;
+  int matrix_writes = 0;
+  bit hold_release = 1'b0;
+  bit reader_busy = 1'b0;
+  longint release_cycle = -1;
+  longint first_row_cycle[int];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_mvdr.l3_valid_q) matrix_writes++;
+  end
+
   // vector driver
   task automatic send_job(job_case jc, int tag);
     int beats;
     model(jc, tag);
+    if (jc.weights && !jc.fault) begin
+      matrix_expect m;
+      m = new();
+      m.tag = tag;
+      m.n = jc.n;
+      m.values = jc.matrix;
+      matrices.push_back(m);
+      matrix_words += jc.n * jc.n;
+    end
     beats = jc.fault ? 1 : jc.vectors;
     for (int v = 0; v < beats; v++) begin
       vec_valid = 1'b1;
@@ -272,9 +317,117 @@ module tb_cov;
         end
         rows_checked++;
         if (row_last) jobs_done++;
+        if (row_first) first_row_cycle[e.job.tag] = cycle;
+        if (row_first && e.job.weights && e.job.fault == FaultNone) begin
+          if (mvdr_full !== 1'b1) begin
+            $error("tag %0d basis offered before its matrix is in the buffer", e.job.tag);
+            errors++;
+          end
+          matrices_ready++;
+        end
       end
     end
   end
+
+  // matrix reader standing in for hd_qr: every entry of the oldest matrix, then the release
+  initial begin
+    forever begin
+      matrix_expect m;
+      int words;
+      @(negedge clk);
+      if (matrices_ready == 0 || hold_release || matrices.size() == 0) continue;
+      m = matrices.pop_front();
+      matrices_ready--;
+      reader_busy = 1'b1;
+      words = m.n * m.n;
+      for (int w = 0; w < words + 2; w++) begin
+        mvdr_rd_en   = (w < words);
+        mvdr_rd_addr = MvdrAddrW'((w / m.n) * MaxN + (w % m.n));
+        #1;
+        if (mvdr_full !== 1'b1) begin
+          $error("tag %0d matrix read while the buffer is not full", m.tag);
+          errors++;
+        end
+        if (w >= 2) begin
+          int row;
+          int col;
+          row = (w - 2) / m.n;
+          col = (w - 2) % m.n;
+          if (longint'(mvdr_rd_data.re) !== m.values[row][col].re ||
+              longint'(mvdr_rd_data.im) !== m.values[row][col].im) begin
+            $error("tag %0d matrix (%0d,%0d) got (%0d,%0d) expected (%0d,%0d)", m.tag, row, col,
+                   longint'(mvdr_rd_data.re), longint'(mvdr_rd_data.im), m.values[row][col].re,
+                   m.values[row][col].im);
+            errors++;
+          end
+        end
+        @(negedge clk);
+      end
+      mvdr_rd_en   = 1'b0;
+      mvdr_release = 1'b1;
+      release_cycle = cycle;
+      @(negedge clk);
+      mvdr_release = 1'b0;
+      matrices_checked++;
+      reader_busy = 1'b0;
+    end
+  end
+
+  // weights jobs and their matrices from the emulation
+  job_case weight_cases[$];
+
+  function automatic void read_cases();
+    string path;
+    int fd;
+    int count;
+    if (!$value$plusargs("cases=%s", path)) begin
+      $error("no +cases file of weights jobs");
+      errors++;
+      return;
+    end
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $error("cannot open %s", path);
+      errors++;
+      return;
+    end
+    void'($fscanf(fd, "%d", count));
+    for (int j = 0; j < count; j++) begin
+      job_case jc;
+      int vectors;
+      int fb;
+      int poisoned;
+      jc = new();
+      void'($fscanf(fd, "%d %d %d %d %d %d", jc.n, jc.kb, vectors, fb, jc.load_frac, poisoned));
+      jc.fb = fb[0];
+      jc.fault = poisoned[0];
+      jc.weights = 1'b1;
+      jc.vectors = vectors;
+      for (int v = 0; v < vectors; v++) begin
+        hd_cplx16_t x[MaxN];
+        for (int i = 0; i < MaxN; i++) begin
+          int re;
+          int im;
+          x[i] = '0;
+          if (i < jc.n) begin
+            void'($fscanf(fd, "%d %d", re, im));
+            x[i].re = 16'(re);
+            x[i].im = 16'(im);
+          end
+        end
+        jc.data.push_back(x);
+      end
+      if (!jc.fault) begin
+        for (int i = 0; i < jc.n; i++) begin
+          for (int k = 0; k < jc.n; k++) begin
+            void'($fscanf(fd, "%d %d", jc.matrix[i][k].re, jc.matrix[i][k].im));
+          end
+        end
+      end
+      weight_cases.push_back(jc);
+    end
+    $fclose(fd);
+  endfunction
 
   // watchdog
   initial begin
@@ -292,6 +445,11 @@ module tb_cov;
     longint interval;
     longint worst;
     job_case clear_case;
+    int held_tag;
+    int waiting_tag;
+    int poisoned_tag;
+    int basis_tag;
+    longint held_release;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     target_n  = Cfg.NumCh;
@@ -357,6 +515,91 @@ module tb_cov;
       errors++;
     end
 
+    // weights jobs from the emulation between basis-only jobs
+    read_cases();
+    ready_percent = 60;
+    foreach (weight_cases[j]) begin
+      send_job(weight_cases[j], tag++);
+      if (j % 3 == 1) begin
+        send_job(make_job(target_n, target_kb, target_l, j % 2, 20000, 0), tag++);
+      end
+    end
+    wait (expected.size() == 0 && matrices.size() == 0 && !reader_busy);
+    repeat (10) @(negedge clk);
+
+    // the buffer held full: a poisoned weights job and a basis-only job pass, the next
+    // weights job waits for the release
+    if (weight_cases.size() > 9) begin
+      hold_release = 1'b1;
+      held_tag = tag;
+      poisoned_tag = tag + 1;
+      basis_tag = tag + 2;
+      waiting_tag = tag + 3;
+      tag += 4;
+      fork
+        begin
+          send_job(weight_cases[0], held_tag);
+          send_job(weight_cases[9], poisoned_tag);
+          send_job(make_job(target_n, target_kb, target_l, 1, 5000, 0), basis_tag);
+          send_job(weight_cases[4], waiting_tag);
+        end
+      join_none
+      repeat (Small ? 2000 : 4000) @(negedge clk);
+      if (!first_row_cycle.exists(held_tag) || !first_row_cycle.exists(poisoned_tag) ||
+          !first_row_cycle.exists(basis_tag)) begin
+        $error("jobs behind a held matrix did not pass");
+        errors++;
+      end
+      if (first_row_cycle.exists(waiting_tag)) begin
+        $error("weights job passed while the buffer was full");
+        errors++;
+      end
+      if (mvdr_full !== 1'b1) begin
+        $error("buffer not full while held");
+        errors++;
+      end
+      hold_release = 1'b0;
+      wait (matrices_checked > 0 && release_cycle > first_row_cycle[held_tag]);
+      held_release = release_cycle;
+      wait (expected.size() == 0 && matrices.size() == 0 && !reader_busy);
+      repeat (10) @(negedge clk);
+      if (!first_row_cycle.exists(waiting_tag) || first_row_cycle[waiting_tag] <= held_release)
+          begin
+        $error("waiting weights job left before the release of the held matrix");
+        errors++;
+      end
+    end else begin
+      $error("too few weights cases for the held buffer");
+      errors++;
+    end
+    if (matrix_writes != matrix_words) begin
+      $error("%0d matrix words written, %0d expected", matrix_writes, matrix_words);
+      errors++;
+    end
+    $display("mvdr: %0d matrices checked, %0d words written", matrices_checked, matrix_writes);
+
+    // engine clear with a matrix in the buffer
+    if (weight_cases.size() > 0) begin
+      hold_release = 1'b1;
+      send_job(weight_cases[0], tag++);
+      wait (expected.size() == 0);
+      repeat (5) @(negedge clk);
+      clear = 1'b1;
+      @(negedge clk);
+      clear = 1'b0;
+      matrices.delete();
+      matrices_ready = 0;
+      hold_release = 1'b0;
+      @(negedge clk);
+      if (mvdr_full !== 1'b0) begin
+        $error("clear left the matrix buffer full");
+        errors++;
+      end
+      send_job(weight_cases[1], tag++);
+      wait (expected.size() == 0 && matrices.size() == 0 && !reader_busy);
+      repeat (10) @(negedge clk);
+    end
+
     // engine clear in mid-job, then a clean job
     clear_case = make_job(target_n, target_kb, target_l, 1, 1000, 0);
     fork
@@ -372,7 +615,7 @@ module tb_cov;
     vec_valid = 1'b0;
     expected.delete();
     repeat (5) @(negedge clk);
-    if (row_valid || stage_mon.busy) begin
+    if (row_valid || stage_mon.busy || mvdr_full) begin
       $error("clear left the unit busy");
       errors++;
     end
@@ -387,7 +630,7 @@ module tb_cov;
       $error("basis error %0.4f LSB is not a rounding to nearest", worst_rounding);
       errors++;
     end
-    if (errors == 0 && rows_checked > 0) begin
+    if (errors == 0 && rows_checked > 0 && matrices_checked > 0) begin
       $display("PASS tb_cov: %0d jobs, %0d rows", jobs_done, rows_checked);
     end else begin
       $error("FAIL tb_cov: %0d errors, %0d rows", errors, rows_checked);
