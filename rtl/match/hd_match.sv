@@ -31,6 +31,15 @@ module hd_match
     input logic [Cfg.AxiDataW-1:0] cb_rd_data_i,
     input logic cb_rd_uncorr_i,
 
+    // codeword fetch
+    input logic fetch_valid_i,
+    output logic fetch_ready_o,
+    input hd_fetch_req_t fetch_i,
+    output logic fetch_word_valid_o,
+    output hd_cplx16_t [Cfg.MatchElems-1:0] fetch_word_o,
+    output logic fetch_word_uncorr_o,
+    output logic fetch_word_last_o,
+
     // scores
     output logic score_valid_o,
     input logic score_ready_i,
@@ -196,6 +205,7 @@ module hd_match
   // request sequencing, one word per cycle across job boundaries
   logic score_half_q;
   logic started_q;
+  logic fetch_go;
   logic [CwIdxW-1:0] cw_q;
   logic [WordIdxW-1:0] word_q;
   logic [ReserveW-1:0] reserve_q;
@@ -212,7 +222,7 @@ module hd_match
 
   assign half_ready = full_q[score_half_q] && !spent_q[score_half_q];
   assign issue_fire = half_ready && (reserve_q < ReserveW'(ScoreDepth)) &&
-      (started_q || token_ready);
+      (started_q || token_ready) && !fetch_go;
   assign issue_nodata = half_nodata_q[score_half_q];
   assign issue_word_last = issue_nodata || (word_q == half_last_word_q[score_half_q]);
   assign issue_job_last = issue_nodata ||
@@ -229,9 +239,114 @@ module hd_match
     issue_beat.cw_last = issue_job_last;
   end
 
-  assign cb_rd_en_o   = issue_fire && !issue_nodata;
-  assign cb_rd_bank_o = half_job_q[score_half_q].bank;
-  assign cb_rd_addr_o = BankAddrW'(cw_q) * BankAddrW'(WordsPerCw) + BankAddrW'(word_q);
+  // codeword fetch, served only where no pass is under way, so it never cuts one
+  // A pending fetch goes ahead of the next pass, so it waits for at most the pass in progress.
+  hd_fetch_req_t fetch_q;
+  logic fetch_pending_q;
+  logic [AngleCountW-1:0] fetch_cw_q;
+  logic [FetchWordsW-1:0] fetch_word_q;
+  logic [FetchWordsW-1:0] fetch_last_word;
+  logic [CwIdxW-1:0] fetch_index;
+  logic fetch_word_end;
+  logic fetch_end;
+  logic [BankAddrW-1:0] fetch_addr;
+  logic [BankAddrW-1:0] pass_addr;
+
+  assign fetch_ready_o = !fetch_pending_q;
+  assign fetch_go = fetch_pending_q && !started_q;
+
+  always_comb begin
+    if (fetch_q.words == '0) begin
+      fetch_last_word = '0;
+    end else if (32'(fetch_q.words) > WordsPerCw) begin
+      fetch_last_word = FetchWordsW'(WordsPerCw - 1);
+    end else begin
+      fetch_last_word = fetch_q.words - 1'b1;
+    end
+    fetch_index = '0;
+    for (int k = 0; k < WeightsMaxAngles; k++) begin
+      if (32'(fetch_cw_q) == k) begin
+        fetch_index = CwIdxW'(fetch_q.index[k]);
+      end
+    end
+  end
+
+  assign fetch_word_end = (fetch_word_q == fetch_last_word);
+  assign fetch_end = fetch_word_end && ((fetch_cw_q + 1'b1) >= fetch_q.count);
+  assign fetch_addr = BankAddrW'(fetch_index) * BankAddrW'(WordsPerCw) + BankAddrW'(fetch_word_q);
+  assign pass_addr = BankAddrW'(cw_q) * BankAddrW'(WordsPerCw) + BankAddrW'(word_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_q         <= '0;
+      fetch_pending_q <= 1'b0;
+      fetch_cw_q      <= '0;
+      fetch_word_q    <= '0;
+    end else if (clear_i) begin
+      fetch_pending_q <= 1'b0;
+      fetch_cw_q      <= '0;
+      fetch_word_q    <= '0;
+    end else if (fetch_go) begin
+      if (fetch_end) begin
+        fetch_pending_q <= 1'b0;
+        fetch_cw_q      <= '0;
+        fetch_word_q    <= '0;
+      end else if (fetch_word_end) begin
+        fetch_cw_q   <= fetch_cw_q + 1'b1;
+        fetch_word_q <= '0;
+      end else begin
+        fetch_word_q <= fetch_word_q + 1'b1;
+      end
+    end else if (fetch_valid_i && fetch_ready_o) begin
+      fetch_q         <= fetch_i;
+      fetch_pending_q <= 1'b1;
+    end
+  end
+
+  assign cb_rd_en_o   = (issue_fire && !issue_nodata) || fetch_go;
+  assign cb_rd_bank_o = fetch_go ? fetch_q.bank : half_job_q[score_half_q].bank;
+  assign cb_rd_addr_o = fetch_go ? fetch_addr : pass_addr;
+
+  // fetched words, decoded by the bank and passed on without back-pressure
+  logic [ReadLatency:1] fetch_read_q;
+  logic [ReadLatency:1] fetch_read_last_q;
+  logic fetch_word_valid_q;
+  logic fetch_word_last_q;
+  logic fetch_word_uncorr_q;
+  hd_cplx16_t [Elems-1:0] fetch_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_read_q        <= '0;
+      fetch_read_last_q   <= '0;
+      fetch_word_valid_q  <= 1'b0;
+      fetch_word_last_q   <= 1'b0;
+      fetch_word_uncorr_q <= 1'b0;
+    end else if (clear_i) begin
+      fetch_read_q        <= '0;
+      fetch_read_last_q   <= '0;
+      fetch_word_valid_q  <= 1'b0;
+      fetch_word_last_q   <= 1'b0;
+      fetch_word_uncorr_q <= 1'b0;
+    end else begin
+      fetch_read_q        <= {fetch_read_q[ReadLatency-1:1], fetch_go};
+      fetch_read_last_q   <= {fetch_read_last_q[ReadLatency-1:1], fetch_go && fetch_end};
+      fetch_word_valid_q  <= fetch_read_q[ReadLatency];
+      fetch_word_last_q   <= fetch_read_q[ReadLatency] && fetch_read_last_q[ReadLatency];
+      fetch_word_uncorr_q <= fetch_read_q[ReadLatency] && cb_rd_uncorr_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fetch_read_q[ReadLatency]) begin
+      fetch_data_q <= cb_rd_data_i[Elems*2*SampleW-1:0];
+    end
+  end
+
+  assign fetch_word_valid_o  = fetch_word_valid_q;
+  assign fetch_word_o        = fetch_data_q;
+  assign fetch_word_uncorr_o = fetch_word_uncorr_q;
+  assign fetch_word_last_o   = fetch_word_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -649,8 +764,8 @@ module hd_match
       use_dec_q      <= 1'b0;
       use_dec_bank_q <= '0;
     end else begin
-      credit_q       <= issue_fire && !started_q;
-      use_dec_q      <= score_fire && score_head.last && token_head.bank_held;
+      credit_q <= issue_fire && !started_q;
+      use_dec_q <= score_fire && score_head.last && token_head.bank_held && !token_head.weights;
       use_dec_bank_q <= token_head.bank;
     end
   end
@@ -667,8 +782,9 @@ module hd_match
     for (int s = 1; s <= StScore; s++) pipe_busy |= ctrl_q[s].valid;
   end
 
-  assign stage_mon_o.busy  = (full_q != '0) || fill_open_q || pipe_busy || (score_count != '0);
-  assign stage_mon_o.moved = fill_fire || score_fire;
+  assign stage_mon_o.busy  = (full_q != '0) || fill_open_q || pipe_busy || (score_count != '0) ||
+                             fetch_pending_q || (fetch_read_q != '0) || fetch_word_valid_q;
+  assign stage_mon_o.moved = fill_fire || score_fire || fetch_word_valid_q;
 
 `ifndef SYNTHESIS
   // cycles since hd_peak last refused a score, saturating
@@ -718,9 +834,11 @@ module hd_match
       score_last_o
   ));
 
+  // the fetch's own cycles are the only exemption
   a_no_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    half_ready && (accept_run_q == ReserveW'(ScoreDepth)) && token_ready |-> issue_fire);
+    half_ready && (accept_run_q == ReserveW'(ScoreDepth)) && token_ready && !fetch_go
+    |-> issue_fire);
 
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
@@ -786,7 +904,7 @@ module hd_match
       if (issue_fire && issue_job_last) begin
         fill_bank_rd_q <= fill_bank_rd_q + 1'b1;
         job_reads_q <= '0;
-      end else if (cb_rd_en_o) begin
+      end else if (cb_rd_en_o && !fetch_go) begin
         job_reads_q <= job_reads_q + 1'b1;
       end
     end
@@ -794,19 +912,62 @@ module hd_match
 
   a_read_own_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    cb_rd_en_o |-> (fill_bank_wr_q != fill_bank_rd_q) &&
+    cb_rd_en_o && !fetch_go |-> (fill_bank_wr_q != fill_bank_rd_q) &&
       (cb_rd_bank_o == fill_bank_q[fill_bank_rd_q]));
 
   a_no_read_poisoned :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    cb_rd_en_o |-> !fill_poisoned_q[fill_bank_rd_q]);
+    cb_rd_en_o && !fetch_go |-> !fill_poisoned_q[fill_bank_rd_q]);
 
   // an uncorrectable word does not cut the pass short
   a_reads_every_word :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     issue_fire && issue_job_last |->
-      job_reads_q + ReadCountW'(cb_rd_en_o) ==
+      job_reads_q + ReadCountW'(cb_rd_en_o && !fetch_go) ==
         (fill_poisoned_q[fill_bank_rd_q] ? '0 : fill_reads_q[fill_bank_rd_q]));
+
+  a_fetch_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    !clear_i && fetch_valid_i && !fetch_ready_o |=> fetch_valid_i && $stable(
+      fetch_i
+  ));
+
+  a_fetch_shape :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    fetch_valid_i |-> (fetch_i.count != '0) && (32'(fetch_i.count) <= Cfg.NumAngles) &&
+      (fetch_i.words != '0) && (32'(fetch_i.words) <= WordsPerCw));
+
+  a_fetch_index_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    fetch_go |-> 32'(fetch_index) < Cfg.BankCodewords);
+
+  a_fetch_not_in_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    fetch_go |-> !started_q && !issue_fire);
+
+  a_fetch_words_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    fetch_go |-> 32'(fetch_cw_q) < Cfg.NumAngles);
+
+  // passes that ended while a fetch waited, at most the one under way
+  logic [1:0] fetch_waited_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_waited_q <= '0;
+    end else if (clear_i || !fetch_pending_q || fetch_go) begin
+      fetch_waited_q <= '0;
+    end else if (issue_fire && issue_job_last && (fetch_waited_q != '1)) begin
+      fetch_waited_q <= fetch_waited_q + 1'b1;
+    end
+  end
+
+  a_fetch_waits_one_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) fetch_waited_q <= 2'd1);
+
+  a_fetch_word_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    fetch_read_q[ReadLatency] |-> !ctrl_q[StData].valid);
 
   a_tokens_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) token_count <= ($clog2(

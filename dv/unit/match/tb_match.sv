@@ -8,6 +8,9 @@ module tb_match;
   localparam int unsigned BankWords = Cfg.BankCodewords * WordsPerCw;
   localparam int unsigned BankAddrW = $clog2(BankWords);
   localparam int unsigned WatchdogCycles = 200_000;
+  localparam int unsigned Lanes = Cfg.AxiDataW / 32;
+  localparam int unsigned LaneCheckW = 7;
+  localparam int unsigned DecLatency = 2;
 
   class job_case;
     int unsigned tag;
@@ -17,6 +20,7 @@ module tb_match;
     int unsigned bank;
     int unsigned fault;
     int unsigned bank_held;
+    bit weights;
     int ecc_read;
     int unsigned phase;
     int unsigned beats;
@@ -35,6 +39,7 @@ module tb_match;
       job.bank = 2'(bank);
       job.fault = 8'(fault);
       job.bank_held = bank_held[0];
+      job.weights = weights;
       return job;
     endfunction
 
@@ -70,6 +75,14 @@ module tb_match;
   logic score_first;
   logic score_last;
 
+  logic fetch_valid = 1'b0;
+  logic fetch_ready;
+  hd_fetch_req_t fetch_req = '0;
+  logic fetch_word_valid;
+  hd_cplx16_t [Cfg.MatchElems-1:0] fetch_word;
+  logic fetch_word_uncorr;
+  logic fetch_word_last;
+
   logic credit_return;
   logic use_dec;
   logic [1:0] use_dec_bank;
@@ -97,6 +110,13 @@ module tb_match;
     .cb_rd_addr_o   (cb_rd_addr),
     .cb_rd_data_i   (cb_rd_data),
     .cb_rd_uncorr_i (cb_rd_uncorr),
+    .fetch_valid_i (fetch_valid),
+    .fetch_ready_o (fetch_ready),
+    .fetch_i (fetch_req),
+    .fetch_word_valid_o (fetch_word_valid),
+    .fetch_word_o (fetch_word),
+    .fetch_word_uncorr_o (fetch_word_uncorr),
+    .fetch_word_last_o (fetch_word_last),
     .score_valid_o  (score_valid),
     .score_ready_i  (score_ready),
     .score_job_o    (score_job),
@@ -174,7 +194,9 @@ module tb_match;
         job.scores.push_back(value);
       end
       if (code <= 0) $fatal(1, "jobs file ends early");
-      if (job.bank_held != 0) expected_releases++;
+      // every fourth job carries weights, whose bank count another unit drops
+      job.weights = (job.tag % 4 == 3);
+      if (job.bank_held != 0 && !job.weights) expected_releases++;
       jobs.push_back(job);
     end
     $fclose(fd);
@@ -190,24 +212,88 @@ module tb_match;
   int unsigned read_count = 0;
   int unsigned ecc_read_at = '1;
 
+  // Every word also passes the SECDED encoder, the test's bit flips and the decoder, so that
+  // fetched words see the bank's correction.
+  localparam int unsigned PreDecode = ReadLatency - DecLatency;
+  localparam int unsigned RawW = Cfg.AxiDataW + Lanes * LaneCheckW;
+
+  logic [Cfg.AxiDataW-1:0] enc_data;
+  logic [Lanes*LaneCheckW-1:0] enc_check;
+  logic [Cfg.AxiDataW-1:0] flip_mask;
+  logic [Cfg.AxiDataW-1:0] dec_data;
+  logic [Lanes-1:0] dec_uncorr;
+  logic [Lanes-1:0] dec_valid;
+  logic [Lanes-1:0] dec_corr;
+  logic [RawW-1:0] raw_stage[PreDecode+1];
+  logic raw_valid[PreDecode+1];
+  int unsigned fetch_reads = 0;
+  int unsigned flip_plan[int unsigned];
+  int unsigned corrected_words = 0;
+
+  assign enc_data = cb_mem[int'(cb_rd_bank)*BankWords+int'(cb_rd_addr)];
+
+  always_comb begin
+    flip_mask = '0;
+    if (cb_rd_en && u_dut.fetch_go && flip_plan.exists(fetch_reads)) begin
+      flip_mask[3] = 1'b1;
+      if (flip_plan[fetch_reads] > 1) flip_mask[17] = 1'b1;
+    end
+  end
+
+  for (genvar e = 0; e < Lanes; e++) begin : g_codec
+    hd_secded_enc u_enc (
+      .data_i (enc_data[32*e+:32]),
+      .check_o(enc_check[LaneCheckW*e+:LaneCheckW])
+    );
+
+    hd_secded_dec u_dec (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .clear_i (1'b0),
+      .valid_i (raw_valid[PreDecode]),
+      .data_i  (raw_stage[PreDecode][32*e+:32]),
+      .check_i (raw_stage[PreDecode][Cfg.AxiDataW+LaneCheckW*e+:LaneCheckW]),
+      .valid_o (dec_valid[e]),
+      .data_o  (dec_data[32*e+:32]),
+      .corr_o  (dec_corr[e]),
+      .uncorr_o(dec_uncorr[e])
+    );
+  end
+
+  always_comb begin
+    raw_stage[0] = {enc_check, enc_data ^ flip_mask};
+    raw_valid[0] = cb_rd_en;
+  end
+
+  for (genvar d = 1; d <= PreDecode; d++) begin : g_raw
+    always @(posedge clk) begin
+      raw_stage[d] <= raw_stage[d-1];
+      raw_valid[d] <= raw_valid[d-1];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cb_rd_en && u_dut.fetch_go) fetch_reads <= fetch_reads + 1;
+    if (|dec_corr) corrected_words++;
+  end
+
   always @(posedge clk) begin
     rd_en_q[1] <= cb_rd_en;
     rd_bank_q[1] <= cb_rd_bank;
     rd_addr_q[1] <= cb_rd_addr;
-    rd_uncorr_q[1] <= cb_rd_en && (read_count == ecc_read_at);
+    rd_uncorr_q[1] <= cb_rd_en && !u_dut.fetch_go && (read_count == ecc_read_at);
     for (int d = 2; d <= LastDelay; d++) begin
       rd_en_q[d] <= rd_en_q[d-1];
       rd_bank_q[d] <= rd_bank_q[d-1];
       rd_addr_q[d] <= rd_addr_q[d-1];
       rd_uncorr_q[d] <= rd_uncorr_q[d-1];
     end
-    if (cb_rd_en) read_count <= read_count + 1;
-    if (rd_en_q[LastDelay]) begin
-      cb_rd_data <= cb_mem[int'(rd_bank_q[LastDelay])*BankWords+int'(rd_addr_q[LastDelay])];
-    end else begin
-      cb_rd_data <= 'x;
-    end
-    cb_rd_uncorr <= rd_en_q[LastDelay] && rd_uncorr_q[LastDelay];
+    if (cb_rd_en && !u_dut.fetch_go) read_count <= read_count + 1;
+  end
+
+  always_comb begin
+    cb_rd_data   = dec_data;
+    cb_rd_uncorr = (rd_en_q[LastDelay] && rd_uncorr_q[LastDelay]) || (|dec_uncorr);
   end
 
   // Every codeword a job names is read once, in order and from its bank, also after an
@@ -217,7 +303,7 @@ module tb_match;
   bit read_check = 1'b0;
 
   always @(posedge clk) begin
-    if (rst_n && read_check && cb_rd_en) begin
+    if (rst_n && read_check && cb_rd_en && !u_dut.fetch_go) begin
       if (read_jobs.size() == 0) begin
         $error("codebook read with every job read in full");
         errors++;
@@ -317,12 +403,97 @@ module tb_match;
                active.expected_fault);
         errors++;
       end
-      if (active.bank_held != 0) release_banks.push_back(active.bank);
+      if (active.bank_held != 0 && !active.weights) release_banks.push_back(active.bank);
       active = null;
       jobs_done++;
     end else begin
       beat_index++;
     end
+  endfunction
+
+  // fetched words against the codebook
+  typedef struct {
+    int unsigned bank;
+    int unsigned addr;
+    bit uncorr;
+    bit last;
+  } fetch_word_t;
+
+  fetch_word_t fetch_expected[$];
+  int unsigned fetch_words_seen = 0;
+  int unsigned fetch_uncorr_seen = 0;
+  longint unsigned fetch_first_read = 0;
+  longint unsigned fetch_last_read = 0;
+  int unsigned fetch_pass_reads = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && cb_rd_en && u_dut.fetch_go) begin
+      if (fetch_first_read == 0) begin
+        fetch_first_read = cycle;
+        fetch_pass_reads = read_count;
+      end
+      fetch_last_read = cycle;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && fetch_word_valid) begin
+      if (fetch_expected.size() == 0) begin
+        $error("fetched word with none outstanding");
+        errors++;
+      end else begin
+        fetch_word_t w;
+        logic [Cfg.AxiDataW-1:0] word;
+        w = fetch_expected.pop_front();
+        word = cb_mem[w.bank*BankWords+w.addr];
+        if (fetch_word_uncorr !== w.uncorr || fetch_word_last !== w.last) begin
+          $error("fetch bank %0d word %0d: uncorr %b last %b, expected %b %b", w.bank, w.addr,
+                 fetch_word_uncorr, fetch_word_last, w.uncorr, w.last);
+          errors++;
+        end
+        if (!w.uncorr && (fetch_word !== word[Cfg.MatchElems*32-1:0])) begin
+          $error("fetch bank %0d word %0d: data %h, expected %h", w.bank, w.addr, fetch_word,
+                 word[Cfg.MatchElems*32-1:0]);
+          errors++;
+        end
+        fetch_uncorr_seen += int'(fetch_word_uncorr);
+        fetch_words_seen++;
+      end
+    end
+  end
+
+  // one fetch request, with one or two flipped bits in one of its words
+  task automatic fetch(int unsigned bank, int unsigned count, int unsigned words,
+                       int flip_word, int unsigned flip_bits);
+    hd_fetch_req_t req;
+    req = '0;
+    req.bank = BankW'(bank);
+    req.count = AngleCountW'(count);
+    req.words = FetchWordsW'(words);
+    for (int k = 0; k < count; k++) begin
+      int unsigned index;
+      index = $urandom_range(Cfg.BankCodewords - 1, 0);
+      req.index[k] = CodeIdxW'(index);
+      for (int w = 0; w < words; w++) begin
+        fetch_word_t item;
+        item.bank = bank;
+        item.addr = index * WordsPerCw + w;
+        item.uncorr = (flip_word == k * words + w) && (flip_bits > 1);
+        item.last = (k == count - 1) && (w == words - 1);
+        if (flip_word == k * words + w) flip_plan[fetch_reads+k*words+w] = flip_bits;
+        fetch_expected.push_back(item);
+      end
+    end
+    fetch_first_read = 0;
+    fetch_req = req;
+    fetch_valid = 1'b1;
+    while (!fetch_ready) @(negedge clk);
+    @(negedge clk);
+    fetch_valid = 1'b0;
+  endtask
+
+  function automatic int unsigned fetch_words_of(int unsigned count, int unsigned words);
+    return count * words;
   endfunction
 
   // watchdog
@@ -391,6 +562,69 @@ module tb_match;
       errors++;
     end
 
+    // fetches between passes on an idle engine, one word corrected, one uncorrectable
+    fetch(0, Cfg.NumAngles, WordsPerCw, 1, 1);
+    wait (fetch_expected.size() == 0);
+    repeat (10) @(negedge clk);
+    if (fetch_last_read - fetch_first_read + 1 != Cfg.NumAngles * WordsPerCw ||
+        corrected_words == 0) begin
+      $error("idle fetch: %0d cycles for %0d words, %0d words corrected",
+             fetch_last_read - fetch_first_read + 1, Cfg.NumAngles * WordsPerCw, corrected_words);
+      errors++;
+    end
+    fetch(Cfg.NumBanks - 1, 2, 1, 0, 2);
+    wait (fetch_expected.size() == 0);
+    repeat (10) @(negedge clk);
+    if (fetch_uncorr_seen != 1) begin
+      $error("%0d uncorrectable fetched words, expected 1", fetch_uncorr_seen);
+      errors++;
+    end
+
+    // a fetch on another bank during a pass, with a second pass queued behind it: the fetch
+    // goes between the two, so it waits for at most the pass under way
+    for (int trial = 0; trial < 3; trial++) begin
+      int unsigned done_before;
+      int unsigned start_reads;
+      int unsigned pass_end;
+      int unsigned other_bank;
+      longint unsigned requested;
+      done_before = jobs_done;
+      start_reads = read_count;
+      current_phase = 1;
+      void'(expected.try_put(jobs[0]));
+      void'(expected.try_put(jobs[2]));
+      fork
+        begin
+          send_rows(jobs[0]);
+          send_rows(jobs[2]);
+        end
+      join_none
+      while (read_count < start_reads + 1 + trial * 97) @(negedge clk);
+      other_bank = (jobs[0].bank + 1) % Cfg.NumBanks;
+      pass_end = start_reads + jobs[0].reads();
+      requested = cycle;
+      fetch(other_bank, 1 + trial % Cfg.NumAngles, 1 + trial % WordsPerCw, -1, 0);
+      wait (fetch_expected.size() == 0);
+      if (fetch_pass_reads > pass_end) begin
+        $error("fetch waited past the pass under way: first read after %0d pass reads, pass ends at %0d",
+               fetch_pass_reads - start_reads, jobs[0].reads());
+        errors++;
+      end
+      if (fetch_last_read - fetch_first_read + 1 !=
+          fetch_words_of(1 + trial % Cfg.NumAngles, 1 + trial % WordsPerCw)) begin
+        $error("fetch words not read back to back");
+        errors++;
+      end
+      $display("tb_match: fetch %0d waited %0d cycles, the pass under way had %0d reads left",
+               trial, fetch_first_read - requested, pass_end - (start_reads + 1 + trial * 97));
+      while (jobs_done < done_before + 2) @(negedge clk);
+    end
+    repeat (30) @(negedge clk);
+    if (fetch_words_seen == 0 || fetch_expected.size() != 0) begin
+      $error("fetch words missing");
+      errors++;
+    end
+
     // engine clear and reset while a job is scored, then a job right after each
     for (int kind = 0; kind < 2; kind++) begin
       int unsigned done_before;
@@ -441,7 +675,7 @@ module tb_match;
   longint unsigned phase_start = 0;
 
   always @(posedge clk) begin
-    if (rst_n && cb_rd_en && (read_count < phase_reads)) begin
+    if (rst_n && cb_rd_en && !u_dut.fetch_go && (read_count < phase_reads)) begin
       if (read_count == 0) phase_start = cycle;
       if (read_count == phase_reads - 1) begin
         if (cycle - phase_start + 1 != longint'(phase_reads)) begin
