@@ -27,6 +27,8 @@ module hd_cb
     input logic [BankW-1:0] use_inc_bank_i,
     input logic use_dec_i,
     input logic [BankW-1:0] use_dec_bank_i,
+    input logic wuse_dec_i,
+    input logic [BankW-1:0] wuse_dec_bank_i,
 
     // read port, data CbReadLatency cycles after the request
     input logic rd_en_i,
@@ -128,7 +130,18 @@ module hd_cb
 
   assign bank_state_o = state_q;
 
-  // in-use counts
+  // in-use counts, with two decrement ports that may name one bank in one cycle
+  logic [Cfg.NumBanks-1:0] use_inc;
+  logic [Cfg.NumBanks-1:0][1:0] use_dec;
+
+  always_comb begin
+    for (int b = 0; b < Cfg.NumBanks; b++) begin
+      use_inc[b] = use_inc_i && (32'(use_inc_bank_i) == b);
+      use_dec[b] = 2'(use_dec_i && (32'(use_dec_bank_i) == b)) +
+                   2'(wuse_dec_i && (32'(wuse_dec_bank_i) == b));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       use_q <= '0;
@@ -136,12 +149,7 @@ module hd_cb
       use_q <= '0;
     end else begin
       for (int b = 0; b < Cfg.NumBanks; b++) begin
-        logic inc;
-        logic dec;
-        inc = use_inc_i && (32'(use_inc_bank_i) == b);
-        dec = use_dec_i && (32'(use_dec_bank_i) == b);
-        if (inc && !dec) use_q[b] <= use_q[b] + 1'b1;
-        else if (dec && !inc) use_q[b] <= use_q[b] - 1'b1;
+        use_q[b] <= use_q[b] + UseW'(use_inc[b]) - UseW'(use_dec[b]);
       end
     end
   end
@@ -254,13 +262,12 @@ module hd_cb
   for (genvar b = 0; b < Cfg.NumBanks; b++) begin : g_assert
     a_use_no_underflow :
     assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-      use_dec_i && (32'(use_dec_bank_i) == b) && !(use_inc_i && (32'(use_inc_bank_i) == b))
-      |-> use_q[b] != '0);
+      (use_dec[b] != '0) |-> (UseW + 1)'(use_q[b]) + (UseW + 1)'(use_inc[b]) >=
+        (UseW + 1)'(use_dec[b]));
 
     a_use_no_overflow :
     assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-      use_inc_i && (32'(use_inc_bank_i) == b) && !(use_dec_i && (32'(use_dec_bank_i) == b))
-      |-> use_q[b] != '1);
+      use_inc[b] && (use_dec[b] == '0) |-> use_q[b] != '1);
 
     a_land_not_in_use :
     assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)

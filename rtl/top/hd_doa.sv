@@ -432,6 +432,8 @@ module hd_doa
       .use_inc_bank_i  (bank_use_idx),
       .use_dec_i       (use_dec),
       .use_dec_bank_i  (use_dec_bank),
+      .wuse_dec_i      (1'b0),
+      .wuse_dec_bank_i ('0),
       .rd_en_i         (cb_rd_en),
       .rd_bank_i       (cb_rd_bank),
       .rd_addr_i       (cb_rd_addr),

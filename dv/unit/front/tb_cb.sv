@@ -33,6 +33,8 @@ module tb_cb;
   logic [1:0] use_inc_bank = '0;
   logic use_dec = 1'b0;
   logic [1:0] use_dec_bank = '0;
+  logic wuse_dec = 1'b0;
+  logic [1:0] wuse_dec_bank = '0;
   logic rd_en = 1'b0;
   logic [1:0] rd_bank = '0;
   logic [BankAddrW-1:0] rd_addr = '0;
@@ -63,6 +65,8 @@ module tb_cb;
       .use_inc_bank_i  (use_inc_bank),
       .use_dec_i       (use_dec),
       .use_dec_bank_i  (use_dec_bank),
+      .wuse_dec_i      (wuse_dec),
+      .wuse_dec_bank_i (wuse_dec_bank),
       .rd_en_i         (rd_en),
       .rd_bank_i       (rd_bank),
       .rd_addr_i       (rd_addr),
@@ -303,6 +307,32 @@ module tb_cb;
     @(negedge clk);
     use_inc = 1'b0;
     use_dec = 1'b0;
+  endtask
+
+  // in-use counts of the model, updated by every pulse of the tasks below
+  int use_model[Cfg.NumBanks];
+
+  task automatic count_pulse(bit inc, int inc_bank, bit dec, int dec_bank, bit wdec,
+                             int wdec_bank);
+    use_inc = inc;
+    use_inc_bank = 2'(inc_bank);
+    use_dec = dec;
+    use_dec_bank = 2'(dec_bank);
+    wuse_dec = wdec;
+    wuse_dec_bank = 2'(wdec_bank);
+    if (inc) use_model[inc_bank]++;
+    if (dec) use_model[dec_bank]--;
+    if (wdec) use_model[wdec_bank]--;
+    @(negedge clk);
+    use_inc  = 1'b0;
+    use_dec  = 1'b0;
+    wuse_dec = 1'b0;
+    for (int b = 0; b < Cfg.NumBanks; b++) begin
+      if (int'(dut.use_q[b]) != use_model[b]) begin
+        $error("bank %0d in use %0d times, expected %0d", b, dut.use_q[b], use_model[b]);
+        errors++;
+      end
+    end
   endtask
 
   // request a load and wait for the grant, checking it never comes early
@@ -631,6 +661,53 @@ module tb_cb;
     land_bank(0, 1);
     send_verdict(StreamCodebook, 0, E2eOk);
     expect_state(0, BankValid, "reload after clear");
+    read_bank(0);
+    read_bank(1);
+    repeat (5) @(negedge clk);
+
+    // both decrement ports, in one cycle for one bank and for two, beside an increment
+    foreach (use_model[b]) use_model[b] = 0;
+    count_pulse(1, 0, 0, 0, 0, 0);
+    count_pulse(1, 0, 0, 0, 0, 0);
+    count_pulse(1, 0, 0, 0, 0, 0);
+    count_pulse(1, 1, 0, 0, 0, 0);
+    count_pulse(1, 1, 0, 0, 0, 0);
+    count_pulse(0, 0, 1, 0, 1, 0);
+    count_pulse(1, 0, 1, 0, 1, 1);
+    count_pulse(0, 0, 1, 1, 1, 0);
+    count_pulse(1, 1, 0, 0, 1, 1);
+    request_load(0, 0);
+    land_bank(0, 1);
+    send_verdict(StreamCodebook, 0, E2eOk);
+    request_load(1, 0);
+    land_bank(1, 1);
+    send_verdict(StreamCodebook, 1, E2eOk);
+
+    // a load waits for a count that only the second port drops
+    count_pulse(1, 1, 0, 0, 0, 0);
+    fork
+      request_load(1, 20);
+      begin
+        repeat (20) @(negedge clk);
+        count_pulse(0, 0, 0, 0, 1, 1);
+      end
+    join
+    land_bank(1, 1);
+    send_verdict(StreamCodebook, 1, E2eOk);
+
+    // the engine clear drops every count
+    count_pulse(1, 0, 0, 0, 0, 0);
+    count_pulse(1, 1, 0, 0, 0, 0);
+    count_pulse(1, 1, 0, 0, 0, 0);
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    foreach (use_model[b]) use_model[b] = 0;
+    count_pulse(0, 0, 0, 0, 0, 0);
+    request_load(0, 0);
+    land_bank(0, 1);
+    send_verdict(StreamCodebook, 0, E2eOk);
+    expect_state(0, BankValid, "reload after a clear with counts held");
     read_bank(0);
     read_bank(1);
     repeat (5) @(negedge clk);
