@@ -246,7 +246,7 @@ module hd_match
   logic [AngleCountW-1:0] fetch_cw_q;
   logic [FetchWordsW-1:0] fetch_word_q;
   logic [FetchWordsW-1:0] fetch_last_word;
-  logic [CwIdxW-1:0] fetch_index;
+  logic [CodeIdxW-1:0] fetch_index;
   logic fetch_word_end;
   logic fetch_end;
   logic [BankAddrW-1:0] fetch_addr;
@@ -266,14 +266,15 @@ module hd_match
     fetch_index = '0;
     for (int k = 0; k < WeightsMaxAngles; k++) begin
       if (32'(fetch_cw_q) == k) begin
-        fetch_index = CwIdxW'(fetch_q.index[k]);
+        fetch_index = fetch_q.index[k];
       end
     end
   end
 
   assign fetch_word_end = (fetch_word_q == fetch_last_word);
   assign fetch_end = fetch_word_end && ((fetch_cw_q + 1'b1) >= fetch_q.count);
-  assign fetch_addr = BankAddrW'(fetch_index) * BankAddrW'(WordsPerCw) + BankAddrW'(fetch_word_q);
+  assign fetch_addr = BankAddrW'(CwIdxW'(fetch_index)) * BankAddrW'(WordsPerCw) +
+                      BankAddrW'(fetch_word_q);
   assign pass_addr = BankAddrW'(cw_q) * BankAddrW'(WordsPerCw) + BankAddrW'(word_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

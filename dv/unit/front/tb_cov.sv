@@ -527,6 +527,27 @@ module tb_cov;
     wait (expected.size() == 0 && matrices.size() == 0 && !reader_busy);
     repeat (10) @(negedge clk);
 
+    // rate of weights jobs at the target size, each matrix read as soon as its basis starts
+    ready_percent = 100;
+    first_accept.delete();
+    for (int j = 0; j < 5; j++) begin
+      send_job(weight_cases[0], tag++);
+    end
+    wait (expected.size() == 0 && matrices.size() == 0 && !reader_busy);
+    worst = 0;
+    for (int j = 1; j < first_accept.size(); j++) begin
+      interval = first_accept[j] - first_accept[j-1];
+      if (interval > worst) worst = interval;
+    end
+    $display("mvdr rate: N=%0d Kb=%0d %0d vectors, worst weights job interval %0d cycles",
+             weight_cases[0].n, weight_cases[0].kb, weight_cases[0].vectors, worst);
+    if (worst > (Small ? 768 : 1536)) begin
+      $error("weights job interval %0d above the budget", worst);
+      errors++;
+    end
+    ready_percent = 60;
+    repeat (10) @(negedge clk);
+
     // the buffer held full: a poisoned weights job and a basis-only job pass, the next
     // weights job waits for the release
     if (weight_cases.size() > 9) begin
