@@ -41,4 +41,11 @@ rtl/safety/hd_safety_watchdog.sv
 rtl/safety/hd_safety_st.sv
 rtl/safety/hd_safety.sv
 rtl/alive/hd_alive.sv
+rtl/mvdr/hd_mvdr_pkg.sv
+rtl/mvdr/hd_mvdr_fbuf.sv
+rtl/mvdr/hd_mvdr_norm.sv
+rtl/mvdr/hd_mvdr_quant.sv
+rtl/mvdr/hd_mvdr_lane.sv
+rtl/mvdr/hd_mvdr_solve.sv
+rtl/mvdr/hd_mvdr.sv
 rtl/top/hd_doa.sv
