@@ -1,0 +1,13 @@
+rtl/pkg/hd_pkg.sv
+rtl/mvdr/hd_mvdr_pkg.sv
+rtl/common/hd_fifo.sv
+rtl/common/hd_ram_1r1w.sv
+rtl/common/hd_divider.sv
+rtl/common/hd_add_split.sv
+rtl/mvdr/hd_mvdr_fbuf.sv
+rtl/mvdr/hd_mvdr_norm.sv
+rtl/mvdr/hd_mvdr_quant.sv
+rtl/mvdr/hd_mvdr_lane.sv
+rtl/mvdr/hd_mvdr_solve.sv
+rtl/mvdr/hd_mvdr.sv
+dv/unit/mvdr/tb_mvdr.sv
