@@ -121,6 +121,10 @@ package hd_pkg;
   localparam int unsigned FaultPairW = 2;
   localparam int unsigned AxiRespW = 2;
   localparam int unsigned BusTimeoutW = 24;
+  localparam int unsigned DescFieldW = 8;
+  localparam int unsigned DescCountW = 16;
+  localparam int unsigned JobTagW = 32;
+  localparam int unsigned RecFieldW = 8;
 
   // MVDR weights
   localparam int unsigned LoadFracW = 16;
@@ -145,6 +149,7 @@ package hd_pkg;
   localparam int unsigned AdmitWindowW = 16;
   localparam int unsigned FaultCodeW = 8;
   localparam int unsigned NumCalSets = 2;
+  localparam int unsigned FaultClassW = 4;
 
   // alive inputs and the engine's own counter
   localparam int unsigned NumAliveSrc = 4;
@@ -188,21 +193,21 @@ package hd_pkg;
   localparam int unsigned DescFlagFbEn = 1;
 
   typedef struct packed {
-    logic [175:0] reserved;
-    logic [15:0]  load_frac;
-    logic [15:0]  thr_frac;
-    logic [15:0]  cw_count;
-    logic [7:0]   flags;
-    logic [7:0]   bank;
-    logic [7:0]   num_virt;
-    logic [7:0]   num_snap;
-    logic [7:0]   num_sub;
-    logic [7:0]   num_angles;
-    logic [7:0]   num_basis;
-    logic [7:0]   num_ch;
-    logic [31:0]  tag;
-    logic [31:0]  snap_addr_hi;
-    logic [31:0]  snap_addr_lo;
+    logic [175:0]          reserved;
+    logic [LoadFracW-1:0]  load_frac;
+    logic [RatioW-1:0]     thr_frac;
+    logic [DescCountW-1:0] cw_count;
+    logic [DescFieldW-1:0] flags;
+    logic [DescFieldW-1:0] bank;
+    logic [DescFieldW-1:0] num_virt;
+    logic [DescFieldW-1:0] num_snap;
+    logic [DescFieldW-1:0] num_sub;
+    logic [DescFieldW-1:0] num_angles;
+    logic [DescFieldW-1:0] num_basis;
+    logic [DescFieldW-1:0] num_ch;
+    logic [JobTagW-1:0]    tag;
+    logic [31:0]           snap_addr_hi;
+    logic [31:0]           snap_addr_lo;
   } hd_desc_t;
 
   // record payload
@@ -232,14 +237,14 @@ package hd_pkg;
   typedef struct packed {
     hd_peak_rec_t [3:0] peaks;
     logic [31:0] reserved;
-    logic [7:0] edge_mask;
-    logic [7:0] exponent;
-    logic [7:0] peak_count;
-    logic [7:0] rank;
-    logic [7:0] status;
-    logic [7:0] fault;
-    logic [15:0] ring_index;
-    logic [31:0] tag;
+    logic [RecFieldW-1:0] edge_mask;
+    logic [RecFieldW-1:0] exponent;
+    logic [RecFieldW-1:0] peak_count;
+    logic [RecFieldW-1:0] rank;
+    logic [RecFieldW-1:0] status;
+    logic [FaultCodeW-1:0] fault;
+    logic [RingPtrW-1:0] ring_index;
+    logic [JobTagW-1:0] tag;
   } hd_rec_payload_t;
 
   // fault codes, object in the high nibble and kind in the low nibble
@@ -266,6 +271,10 @@ package hd_pkg;
     FaultAlive       = 8'h51
   } hd_fault_e;
 
+  // fault classes, the high nibble of a fault code
+  localparam logic [FaultClassW-1:0] FaultClassDesc = 4'h1;
+  localparam logic [FaultClassW-1:0] FaultClassCfg = 4'h3;
+
   // e2e verdict kinds, combined with the object nibble above
   typedef enum logic [3:0] {
     E2eOk      = 4'h0,
@@ -281,8 +290,8 @@ package hd_pkg;
     logic [RingW-1:0]            ring;
     logic [RingPtrW-1:0]         ring_idx;
     logic                        self_test;
-    logic [7:0]                  fault;
-    logic [31:0]                 tag;
+    logic [FaultCodeW-1:0]       fault;
+    logic [JobTagW-1:0]          tag;
     logic [NumChW-1:0]           num_ch;
     logic [NumBasisW-1:0]        num_basis;
     logic [AngleCountW-1:0]      num_angles;
