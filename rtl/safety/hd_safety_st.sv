@@ -44,12 +44,13 @@ module hd_safety_st
     output logic skip_o
 );
 
-  localparam int unsigned WordW = 32;
+  localparam int unsigned WordW = ScoreW;
   localparam int unsigned SigWords = 10;
   localparam int unsigned SigFirstBit = 64;
   localparam int unsigned WordsLeftW = 4;
-  localparam logic [31:0] IntervalReset = 32'd450_000;
-  localparam logic [31:0] CrcInit = 32'hFFFF_FFFF;
+  localparam int unsigned AddrHiW = AxiAddrW - RegDataW;
+  localparam logic [RegDataW-1:0] IntervalReset = RegDataW'(450_000);
+  localparam logic [CrcW-1:0] CrcInit = '1;
 
   // ST_CTRL and ST_STATUS fields
   localparam int unsigned CtrlEnable = 0;
@@ -67,22 +68,22 @@ module hd_safety_st
 
   // setup and timer registers
   logic enable_q;
-  logic [31:0] interval_q;
-  logic [31:0] interval_last_q;
-  logic [31:0] addr_lo_q;
-  logic [7:0] addr_hi_q;
-  logic [31:0] shape_q;
-  logic [31:0] shape2_q;
-  logic [31:0] codebook_q;
-  logic [31:0] exp_sig_q;
+  logic [RegDataW-1:0] interval_q;
+  logic [RegDataW-1:0] interval_last_q;
+  logic [RegDataW-1:0] addr_lo_q;
+  logic [AddrHiW-1:0] addr_hi_q;
+  logic [RegDataW-1:0] shape_q;
+  logic [RegDataW-1:0] shape2_q;
+  logic [RegDataW-1:0] codebook_q;
+  logic [CrcW-1:0] exp_sig_q;
 
   // state and results
-  logic [31:0] timer_q;
+  logic [RegDataW-1:0] timer_q;
   logic pending_q;
   logic in_flight_q;
-  logic [31:0] last_sig_q;
+  logic [CrcW-1:0] last_sig_q;
   outcome_e outcome_q;
-  logic [7:0] skip_fault_q;
+  logic [FaultCodeW-1:0] skip_fault_q;
   logic [RegCountW-1:0] pass_q;
   logic [RegCountW-1:0] mismatch_q;
   logic [RegCountW-1:0] skip_q;
@@ -99,14 +100,14 @@ module hd_safety_st
   // verilator lint_on UNUSEDSIGNAL
   logic [SigWords*WordW-1:0] words_q;
   logic [WordsLeftW-1:0] words_left_q;
-  logic [7:0] fault_q;
+  logic [FaultCodeW-1:0] fault_q;
   logic word_valid_q;
   logic [WordW-1:0] word_q;
   logic word_last_q;
-  logic [31:0] crc_q;
-  logic [31:0] crc_next;
+  logic [CrcW-1:0] crc_q;
+  logic [CrcW-1:0] crc_next;
   logic finish_q;
-  logic [31:0] signature;
+  logic [CrcW-1:0] signature;
   logic poisoned;
 
   // register access
@@ -129,7 +130,7 @@ module hd_safety_st
         refused_o = wdata_i == '0;
       end
       RegStAddrLo: rdata_o = addr_lo_q;
-      RegStAddrHi: rdata_o[7:0] = addr_hi_q;
+      RegStAddrHi: rdata_o[AddrHiW-1:0] = addr_hi_q;
       RegStShape: rdata_o = shape_q;
       RegStShape2: rdata_o = shape2_q;
       RegStCodebook: rdata_o = codebook_q;
@@ -141,8 +142,8 @@ module hd_safety_st
       RegStStatus: begin
         rdata_o[0] = pending_q;
         rdata_o[1] = in_flight_q;
-        rdata_o[StatusOutcomeLsb+:2] = outcome_q;
-        rdata_o[StatusFaultLsb+:8] = skip_fault_q;
+        rdata_o[StatusOutcomeLsb+:$bits(outcome_e)] = outcome_q;
+        rdata_o[StatusFaultLsb+:FaultCodeW] = skip_fault_q;
         read_only_o = 1'b1;
       end
       RegStPass: rdata_o = pass_q;
@@ -164,7 +165,7 @@ module hd_safety_st
     if (!rst_ni) begin
       enable_q <= 1'b0;
       interval_q <= IntervalReset;
-      interval_last_q <= IntervalReset - 32'd1;
+      interval_last_q <= IntervalReset - RegDataW'(1);
       addr_lo_q <= '0;
       addr_hi_q <= '0;
       shape_q <= '0;
@@ -176,10 +177,10 @@ module hd_safety_st
         RegStCtrl: enable_q <= wdata_i[CtrlEnable];
         RegStInterval: begin
           interval_q <= wdata_i;
-          interval_last_q <= wdata_i - 32'd1;
+          interval_last_q <= wdata_i - RegDataW'(1);
         end
         RegStAddrLo: addr_lo_q <= wdata_i;
-        RegStAddrHi: addr_hi_q <= wdata_i[7:0];
+        RegStAddrHi: addr_hi_q <= wdata_i[AddrHiW-1:0];
         RegStShape: shape_q <= wdata_i;
         RegStShape2: shape2_q <= wdata_i;
         RegStCodebook: codebook_q <= wdata_i;
@@ -214,7 +215,7 @@ module hd_safety_st
     end else if (restart || expiry || !enable_q) begin
       timer_q <= '0;
     end else begin
-      timer_q <= timer_q + 32'd1;
+      timer_q <= timer_q + RegDataW'(1);
     end
   end
 
@@ -235,13 +236,13 @@ module hd_safety_st
   // record payload bytes 8 to 47 as the job would report them
   always_comb begin
     payload = '0;
-    payload.rank = 8'(result_job_i.rank);
-    payload.peak_count = 8'(result_count_i);
+    payload.rank = $bits(payload.rank)'(result_job_i.rank);
+    payload.peak_count = $bits(payload.peak_count)'(result_count_i);
     payload.exponent = result_job_i.exponent;
     for (int p = 0; p < Cfg.NumAngles; p++) begin
-      if (3'(p) < result_count_i) begin
+      if (AngleCountW'(p) < result_count_i) begin
         payload.edge_mask[p] = result_peaks_i[p].edge_flag;
-        payload.peaks[p].index = 16'(result_peaks_i[p].index);
+        payload.peaks[p].index = $bits(payload.peaks[p].index)'(result_peaks_i[p].index);
         payload.peaks[p].offset = result_peaks_i[p].offset;
         payload.peaks[p].score = result_peaks_i[p].score;
       end
@@ -285,7 +286,7 @@ module hd_safety_st
   end
 
   hd_crc32 #(
-      .Bytes(4)
+      .Bytes(WordW / 8)
   ) u_crc (
       .crc_i (crc_q),
       .data_i(word_q),
@@ -345,17 +346,10 @@ module hd_safety_st
   always_comb begin
     desc_o = '0;
     desc_o.snap_addr_lo = addr_lo_q;
-    desc_o.snap_addr_hi = 32'(addr_hi_q);
-    desc_o.num_ch = shape_q[7:0];
-    desc_o.num_basis = shape_q[15:8];
-    desc_o.num_angles = shape_q[23:16];
-    desc_o.num_sub = shape_q[31:24];
-    desc_o.num_snap = shape2_q[7:0];
-    desc_o.num_virt = shape2_q[15:8];
-    desc_o.bank = shape2_q[23:16];
-    desc_o.flags = shape2_q[31:24];
-    desc_o.cw_count = codebook_q[15:0];
-    desc_o.thr_frac = codebook_q[31:16];
+    desc_o.snap_addr_hi[AddrHiW-1:0] = addr_hi_q;
+    {desc_o.num_sub, desc_o.num_angles, desc_o.num_basis, desc_o.num_ch} = shape_q;
+    {desc_o.flags, desc_o.bank, desc_o.num_virt, desc_o.num_snap} = shape2_q;
+    {desc_o.thr_frac, desc_o.cw_count} = codebook_q;
   end
 
   assign pending_o = pending_q;
