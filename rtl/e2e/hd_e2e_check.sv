@@ -39,13 +39,16 @@ module hd_e2e_check
   localparam int unsigned MarkW = 6;
   localparam int unsigned WordFifoDepth = NumStreams + 2;
   localparam int unsigned VerdictFifoDepth = 16;
-  localparam int unsigned CrcFieldByte = 12;
+  localparam int unsigned CrcFieldByte = ($bits(hd_obj_hdr_t) - CrcW) / 8;
+  localparam int unsigned WordBytes = CrcW / 8;
+  localparam int unsigned WordShift = $clog2(WordBytes);
+  localparam logic [CrcW-1:0] CrcInit = '1;
   localparam int unsigned LenW = ObjLenW;
   localparam int unsigned CntW = ObjCntW;
 
   typedef struct packed {
     logic [StreamW-1:0] stream;
-    logic [1:0] land;
+    logic [LandW-1:0] land;
     logic [SkipW-1:0] skip_add;
     logic [LenW-1:0] exp_len;
     logic first;
@@ -63,7 +66,7 @@ module hd_e2e_check
 
   typedef struct packed {
     logic [StreamW-1:0] stream;
-    logic [1:0] land;
+    logic [LandW-1:0] land;
     logic main_valid;
     logic [WordIdxW-1:0] main_idx;
     logic [DataW-1:0] main_data;
@@ -103,6 +106,10 @@ module hd_e2e_check
   hd_rd_beat_t s0_beat_q;
   logic s0_drop_q;
   logic [DataW-1:0] s0_data_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // the header flags are not checked
+  hd_obj_hdr_t s0_header;
+  // verilator lint_on UNUSEDSIGNAL
   logic beat_drop;
   logic [BeatIdxW-1:0] beat_count_q[NumStreams];
   logic [BeatIdxW-1:0] s0_beat_idx;
@@ -118,13 +125,13 @@ module hd_e2e_check
 
   logic s2_valid_q;
   ctl_t s2_ctl_q;
-  logic [31:0] s2_term_q;
+  logic [CrcW-1:0] s2_term_q;
 
-  logic [31:0] crc_state_q[NumStreams];
+  logic [CrcW-1:0] crc_state_q[NumStreams];
   logic s3_valid_q;
   ctl_t s3_ctl_q;
-  logic [31:0] s3_state_q;
-  logic [31:0] s3_term_q;
+  logic [CrcW-1:0] s3_state_q;
+  logic [CrcW-1:0] s3_term_q;
 
   logic [CrcW-1:0] hdr_crc_q[NumStreams];
   logic s4_valid_q;
@@ -160,6 +167,8 @@ module hd_e2e_check
       s0_data_q <= beat_data_i;
     end
   end
+
+  assign s0_header = s0_data_q[$bits(hd_obj_hdr_t)-1:0];
 
   // beat position within the object
   assign s0_beat_idx = s0_beat_q.first ? '0 :
@@ -255,21 +264,21 @@ module hd_e2e_check
       s1_ctl_q.err <= s0_beat_q.err;
       s1_ctl_q.drop <= s0_drop_q;
       s1_ctl_q.last_bytes <= last_bytes;
-      s1_ctl_q.hdr_cnt <= s0_data_q[32+:CntW];
-      s1_ctl_q.hdr_crc <= s0_data_q[96+:CrcW];
+      s1_ctl_q.hdr_cnt <= s0_header.counter;
+      s1_ctl_q.hdr_crc <= s0_header.crc;
       s1_ctl_q.id_ok <= 1'b0;
       s1_ctl_q.len_ok <= 1'b0;
       s1_ctl_q.cnt_less_window <= '0;
       s1_ctl_q.mark <= '0;
-      s1_data_id_q <= s0_data_q[0+:DataIdW];
-      s1_length_q <= s0_data_q[48+:LenW];
+      s1_data_id_q <= s0_header.data_id;
+      s1_length_q <= s0_header.length;
       s1_crc_data_q <= crc_data;
       s1_words_q <= words;
     end
   end
 
   // stage 2: data term, header compares, payload tail mask
-  logic [31:0] data_term;
+  logic [CrcW-1:0] data_term;
   logic [LenW+BeatIdxW-1:0] main_start;
   logic [LenW+BeatIdxW:0] main_left;
   logic [LenW+BeatIdxW-1:0] tail_start_word;
@@ -287,7 +296,7 @@ module hd_e2e_check
   hd_crc32 #(
       .Bytes(BusBytes)
   ) u_data_term (
-      .crc_i (32'h0),
+      .crc_i ('0),
       .data_i(s1_crc_data_q),
       .crc_o (data_term)
   );
@@ -346,10 +355,10 @@ module hd_e2e_check
   end
 
   // stage 3: crc state update, the only single-cycle loop
-  logic [31:0] state_sel;
-  logic [31:0] state_adv;
+  logic [CrcW-1:0] state_sel;
+  logic [CrcW-1:0] state_adv;
 
-  assign state_sel = s2_ctl_q.first ? 32'hFFFF_FFFF :
+  assign state_sel = s2_ctl_q.first ? CrcInit :
       (s2_ctl_q.stream < StreamW'(NumStreams)) ? crc_state_q[s2_ctl_q.stream] : '0;
 
   hd_crc32 #(
@@ -362,9 +371,9 @@ module hd_e2e_check
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned s = 0; s < NumStreams; s++) crc_state_q[s] <= 32'hFFFF_FFFF;
+      for (int unsigned s = 0; s < NumStreams; s++) crc_state_q[s] <= CrcInit;
     end else if (clear_i) begin
-      for (int unsigned s = 0; s < NumStreams; s++) crc_state_q[s] <= 32'hFFFF_FFFF;
+      for (int unsigned s = 0; s < NumStreams; s++) crc_state_q[s] <= CrcInit;
     end else if (s2_valid_q && !s2_ctl_q.last) begin
       crc_state_q[s2_ctl_q.stream] <= state_adv ^ s2_term_q;
     end
@@ -389,15 +398,15 @@ module hd_e2e_check
   end
 
   // stage 4: finish the last beat over its own byte count
-  localparam int unsigned NumWordCounts = BusBytes / 4;
+  localparam int unsigned NumWordCounts = BusBytes / WordBytes;
 
-  logic [31:0] state_last[NumWordCounts];
-  logic [31:0] crc_final;
-  logic [31:0] crc_expected;
+  logic [CrcW-1:0] state_last[NumWordCounts];
+  logic [CrcW-1:0] crc_final;
+  logic [CrcW-1:0] crc_expected;
 
   for (genvar k = 0; k < NumWordCounts; k++) begin : g_last_adv
     hd_crc32 #(
-        .Bytes(4 * (k + 1))
+        .Bytes(WordBytes * (k + 1))
     ) u_last_adv (
         .crc_i (s3_state_q),
         .data_i('0),
@@ -408,7 +417,7 @@ module hd_e2e_check
   always_comb begin
     crc_final = '0;
     for (int unsigned k = 0; k < NumWordCounts; k++) begin
-      if (s3_ctl_q.last_bytes[ByteIdxW:2] == (ByteIdxW - 1)'(k + 1)) begin
+      if (s3_ctl_q.last_bytes[ByteIdxW:WordShift] == (ByteIdxW - 1)'(k + 1)) begin
         crc_final = ~(state_last[k] ^ s3_term_q);
       end
     end
@@ -676,7 +685,7 @@ module hd_e2e_check
 `ifndef SYNTHESIS
   // the CRC finish advances whole words only, so lengths must be word multiples
   a_len_words :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_i |-> beat_i.tag.exp_len[1:0] == 2'b00);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_i |-> beat_i.tag.exp_len[WordShift-1:0] == '0);
 
   a_word_fifo_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) word_push |-> word_push_ready);
