@@ -493,7 +493,7 @@ package hd_pkg;
     logic moved;
   } hd_stage_mon_t;
 
-  localparam int unsigned NumStages = 7;
+  localparam int unsigned NumStages = 8;
   localparam int unsigned StageCond = 0;
   localparam int unsigned StageCov = 1;
   localparam int unsigned StageQr = 2;
@@ -501,6 +501,7 @@ package hd_pkg;
   localparam int unsigned StagePeak = 4;
   localparam int unsigned StageJobs = 5;
   localparam int unsigned StageAxi = 6;
+  localparam int unsigned StageMvdr = 7;
 
   // dual-rail fault pair codes
   localparam logic [FaultPairW-1:0] FaultPairIdle = 2'b01;

@@ -26,6 +26,7 @@ module hd_safety
     output logic st_pending_o,
     output logic st_busy_o,
     output hd_desc_t st_desc_o,
+    output logic st_weights_o,
     input logic st_admit_i,
     input logic score_valid_i,
     input logic score_ready_i,
@@ -36,6 +37,7 @@ module hd_safety
     input hd_job_t result_job_i,
     input hd_peak_t [Cfg.NumAngles-1:0] result_peaks_i,
     input logic [AngleCountW-1:0] result_count_i,
+    input hd_weights_t result_weights_i,
 
     // alive monitor settings
     output hd_alive_cfg_t [NumAliveSrc-1:0] alive_cfg_o,
@@ -72,6 +74,9 @@ module hd_safety
   localparam int unsigned EccBankLsb = 16;
   localparam int unsigned EccUncorrBit = 30;
   localparam int unsigned EccValidBit = 31;
+
+  // ST_MVDR, to move to the register package with the decode of hd_jobs
+  localparam logic [ApbAddrW-1:0] RegStMvdr = 12'h098;
 
   // reset values
   localparam logic [NumFaultSrc-1:0] FaultEnableReset = '1;
@@ -200,7 +205,7 @@ module hd_safety
   assign alive_block = reg_req_i.addr[11:6] == RegAliveBase[11:6];
   assign alive_index = reg_req_i.addr[5:4];
   assign alive_offset = reg_req_i.addr[3:0];
-  assign st_block = (reg_req_i.addr >= RegStCtrl) && (reg_req_i.addr <= RegStOverrun);
+  assign st_block = (reg_req_i.addr >= RegStCtrl) && (reg_req_i.addr <= RegStMvdr);
 
   always_comb begin
     read_data = '0;
@@ -362,6 +367,7 @@ module hd_safety
       .pending_o        (st_pending_o),
       .busy_o           (st_busy_o),
       .desc_o           (st_desc_o),
+      .weights_o        (st_weights_o),
       .admit_i          (st_admit_i),
       .score_valid_i    (score_valid_i),
       .score_ready_i    (score_ready_i),
@@ -372,6 +378,7 @@ module hd_safety
       .result_job_i     (result_job_i),
       .result_peaks_i   (result_peaks_i),
       .result_count_i   (result_count_i),
+      .result_weights_i (result_weights_i),
       .mismatch_o       (st_mismatch),
       .skip_o           (st_skip)
   );

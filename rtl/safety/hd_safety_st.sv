@@ -21,6 +21,7 @@ module hd_safety_st
     output logic     pending_o,
     output logic     busy_o,
     output hd_desc_t desc_o,
+    output logic     weights_o,
     input  logic     admit_i,
 
     // score stream
@@ -30,14 +31,18 @@ module hd_safety_st
     input logic [ScoreW-1:0] score_i,
 
     // results
-    input logic                         result_valid_i,
-    input logic                         result_ready_i,
+    input logic                            result_valid_i,
+    input logic                            result_ready_i,
     // verilator lint_off UNUSEDSIGNAL
     // only the flag, fault and rank fields of the token are signed
-    input hd_job_t                      result_job_i,
+    input hd_job_t                         result_job_i,
     // verilator lint_on UNUSEDSIGNAL
-    input hd_peak_t [Cfg.NumAngles-1:0] result_peaks_i,
-    input logic     [  AngleCountW-1:0] result_count_i,
+    input hd_peak_t    [Cfg.NumAngles-1:0] result_peaks_i,
+    input logic        [  AngleCountW-1:0] result_count_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // a build below the largest N and K leaves entries unread
+    input hd_weights_t                     result_weights_i,
+    // verilator lint_on UNUSEDSIGNAL
 
     // outcomes
     output logic mismatch_o,
@@ -47,7 +52,10 @@ module hd_safety_st
   localparam int unsigned WordW = ScoreW;
   localparam int unsigned SigWords = 10;
   localparam int unsigned SigFirstBit = 64;
-  localparam int unsigned WordsLeftW = 4;
+  localparam int unsigned AngleWords = 1 + Cfg.NumCh;
+  localparam int unsigned WeightWords = Cfg.NumAngles * AngleWords;
+  localparam int unsigned MaxWords = SigWords + WeightWords;
+  localparam int unsigned WordsLeftW = $clog2(MaxWords + 1);
   localparam int unsigned AddrHiW = AxiAddrW - RegDataW;
   localparam logic [RegDataW-1:0] IntervalReset = RegDataW'(450_000);
   localparam logic [CrcW-1:0] CrcInit = '1;
@@ -58,6 +66,10 @@ module hd_safety_st
   localparam int unsigned CtrlCancel = 2;
   localparam int unsigned StatusFaultLsb = 8;
   localparam int unsigned StatusOutcomeLsb = 2;
+
+  // ST_MVDR, to move to the register package with the decode of hd_jobs
+  localparam logic [ApbAddrW-1:0] RegStMvdr = 12'h098;
+  localparam int unsigned MvdrWeights = 31;
 
   typedef enum logic [1:0] {
     OutcomeNone     = 2'd0,
@@ -76,6 +88,8 @@ module hd_safety_st
   logic [RegDataW-1:0] shape2_q;
   logic [RegDataW-1:0] codebook_q;
   logic [CrcW-1:0] exp_sig_q;
+  logic [LoadFracW-1:0] load_frac_q;
+  logic weights_q;
 
   // state and results
   logic [RegDataW-1:0] timer_q;
@@ -98,7 +112,9 @@ module hd_safety_st
   // the tag, ring index, fault and status bytes are not signed
   hd_rec_payload_t payload;
   // verilator lint_on UNUSEDSIGNAL
-  logic [SigWords*WordW-1:0] words_q;
+  logic [WeightWords*WordW-1:0] weight_words;
+  logic sign_weights;
+  logic [MaxWords*WordW-1:0] words_q;
   logic [WordsLeftW-1:0] words_left_q;
   logic [FaultCodeW-1:0] fault_q;
   logic word_valid_q;
@@ -135,6 +151,10 @@ module hd_safety_st
       RegStShape2: rdata_o = shape2_q;
       RegStCodebook: rdata_o = codebook_q;
       RegStExpSig: rdata_o = exp_sig_q;
+      RegStMvdr: begin
+        rdata_o[LoadFracW-1:0] = load_frac_q;
+        rdata_o[MvdrWeights]   = weights_q;
+      end
       RegStLastSig: begin
         rdata_o = last_sig_q;
         read_only_o = 1'b1;
@@ -172,6 +192,8 @@ module hd_safety_st
       shape2_q <= '0;
       codebook_q <= '0;
       exp_sig_q <= '0;
+      load_frac_q <= '0;
+      weights_q <= 1'b0;
     end else if (write_i) begin
       unique case (addr_i)
         RegStCtrl: enable_q <= wdata_i[CtrlEnable];
@@ -185,6 +207,10 @@ module hd_safety_st
         RegStShape2: shape2_q <= wdata_i;
         RegStCodebook: codebook_q <= wdata_i;
         RegStExpSig: exp_sig_q <= wdata_i;
+        RegStMvdr: begin
+          load_frac_q <= wdata_i[LoadFracW-1:0];
+          weights_q   <= wdata_i[MvdrWeights];
+        end
         default: ;
       endcase
     end
@@ -249,8 +275,21 @@ module hd_safety_st
     end
   end
 
-  assign score_take  = score_valid_i && score_ready_i && score_self_test_i && in_flight_q;
-  assign result_take = result_valid_i && result_ready_i && result_job_i.self_test && in_flight_q;
+  // weights in record order, an exponent word and the weights of each angle
+  always_comb begin
+    weight_words = '0;
+    for (int unsigned k = 0; k < Cfg.NumAngles; k++) begin
+      weight_words[k*AngleWords*WordW+:WordW] = WordW'(result_weights_i.exponent[k]);
+      for (int unsigned n = 0; n < Cfg.NumCh; n++) begin
+        weight_words[(k*AngleWords+1+n)*WordW+:WordW] = result_weights_i.weight[k][n];
+      end
+    end
+  end
+
+  assign sign_weights = result_job_i.weights && (result_weights_i.status == WeightsOk);
+
+  assign score_take   = score_valid_i && score_ready_i && score_self_test_i && in_flight_q;
+  assign result_take  = result_valid_i && result_ready_i && result_job_i.self_test && in_flight_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -271,8 +310,12 @@ module hd_safety_st
       finish_q <= 1'b0;
     end else begin
       if (result_take) begin
-        words_q <= payload[SigFirstBit+:SigWords*WordW];
+        words_q <= {weight_words, payload[SigFirstBit+:SigWords*WordW]};
         words_left_q <= WordsLeftW'(SigWords);
+        if (sign_weights) begin
+          words_left_q <= WordsLeftW'(SigWords) +
+              WordsLeftW'(result_count_i) * WordsLeftW'(AngleWords);
+        end
         fault_q <= result_job_i.fault;
       end else if (words_left_q != '0) begin
         words_q <= words_q >> WordW;
@@ -347,6 +390,7 @@ module hd_safety_st
     desc_o = '0;
     desc_o.snap_addr_lo = addr_lo_q;
     desc_o.snap_addr_hi[AddrHiW-1:0] = addr_hi_q;
+    desc_o.load_frac = load_frac_q;
     {desc_o.num_sub, desc_o.num_angles, desc_o.num_basis, desc_o.num_ch} = shape_q;
     {desc_o.flags, desc_o.bank, desc_o.num_virt, desc_o.num_snap} = shape2_q;
     {desc_o.thr_frac, desc_o.cw_count} = codebook_q;
@@ -354,6 +398,7 @@ module hd_safety_st
 
   assign pending_o = pending_q;
   assign busy_o = pending_q || in_flight_q;
+  assign weights_o = weights_q;
   assign mismatch_o = mismatch_event_q;
   assign skip_o = skip_event_q;
 
@@ -376,6 +421,10 @@ module hd_safety_st
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {count_pass, count_mismatch, count_skip}
   ));
+
+  a_signed_angles :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    result_take |-> result_count_i <= AngleCountW'(Cfg.NumAngles));
 
   a_interval_nonzero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) interval_q != '0);

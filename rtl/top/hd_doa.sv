@@ -504,6 +504,9 @@ module hd_doa
       .st_pending_o      (st_pending),
       .st_busy_o         (st_busy),
       .st_desc_o         (st_desc),
+      // verilator lint_off PINCONNECTEMPTY
+      .st_weights_o      (),
+      // verilator lint_on PINCONNECTEMPTY
       .st_admit_i        (st_admit),
       .score_valid_i     (score_valid),
       .score_ready_i     (score_ready),
@@ -514,6 +517,7 @@ module hd_doa
       .result_job_i      (result_job),
       .result_peaks_i    (result_peaks),
       .result_count_i    (result_count),
+      .result_weights_i  ('0),
       .alive_cfg_o       (alive_cfg),
       .own_alive_period_o(own_alive_period),
       .own_alive_hold_o  (own_alive_hold),
@@ -525,6 +529,8 @@ module hd_doa
       .safe_enter_o      (safe_enter),
       .poison_rings_o    (poison_rings)
   );
+
+  assign stage_mon[StageMvdr] = '0;
 
   hd_alive u_alive (
       .clk_i         (clk_i),

@@ -94,6 +94,7 @@ module tb;
   logic st_pending;
   logic st_busy;
   hd_desc_t st_desc;
+  logic st_weights;
   logic st_admit;
   logic score_valid;
   logic score_ready;
@@ -104,6 +105,10 @@ module tb;
   hd_job_t result_job;
   hd_peak_t [Cfg.NumAngles-1:0] result_peaks;
   logic [2:0] result_count;
+  hd_weights_t result_weights;
+
+  // ST_MVDR, not yet in the register package
+  localparam logic [11:0] RegStMvdr = 12'h098;
 
   always #1 clk = ~clk;
 
@@ -126,6 +131,7 @@ module tb;
       .st_pending_o      (st_pending),
       .st_busy_o         (st_busy),
       .st_desc_o         (st_desc),
+      .st_weights_o      (st_weights),
       .st_admit_i        (st_admit),
       .score_valid_i     (score_valid),
       .score_ready_i     (score_ready),
@@ -136,6 +142,7 @@ module tb;
       .result_job_i      (result_job),
       .result_peaks_i    (result_peaks),
       .result_count_i    (result_count),
+      .result_weights_i  (result_weights),
       .alive_cfg_o       (alive_cfg),
       .own_alive_period_o(own_period),
       .own_alive_hold_o  (own_hold),
@@ -279,6 +286,7 @@ module tb;
     result_job = '0;
     result_peaks = '0;
     result_count = '0;
+    result_weights = '0;
   endtask
 
   task automatic reg_access(bit write, logic [11:0] addr, logic [31:0] wdata,
@@ -412,8 +420,8 @@ module tb;
     reg_expect(RegEccLast, 32'h0);
     reg_expect(RegStCtrl, 32'h0);
     reg_expect(RegStInterval, 32'd450_000);
-    for (logic [11:0] a = RegStAddrLo; a <= RegStOverrun; a += 12'h4) reg_expect(a, 32'h0);
-    check(!st_pending && !st_busy && st_desc == '0, "self-test outputs after reset");
+    for (logic [11:0] a = RegStAddrLo; a <= RegStMvdr; a += 12'h4) reg_expect(a, 32'h0);
+    check(!st_pending && !st_busy && st_desc == '0 && !st_weights, "self-test outputs after reset");
     for (int s = 0; s < NumAlive; s++) begin
       reg_expect(alive_reg(s, OffAliveCtrl), 32'h100);
       reg_expect(alive_reg(s, OffAliveWinMin), 32'h0);
@@ -433,7 +441,8 @@ module tb;
     reg_expect_error(1'b1, RegStLastSig, 32'h1);
     reg_expect_error(1'b1, RegStStatus, 32'h1);
     reg_expect_error(1'b1, RegStInterval, 32'h0);
-    reg_expect_error(1'b0, RegStOverrun + 12'h4, '0);
+    reg_expect_error(1'b0, RegStMvdr + 12'h4, '0);
+    reg_expect_error(1'b0, RegStMvdr + 12'h2, '0);
     reg_expect_error(1'b0, RegStCtrl + 12'h2, '0);
     reg_expect(RegStInterval, 32'd450_000);
     reg_expect_error(1'b0, 12'h480, '0);
@@ -1295,7 +1304,7 @@ module tb;
   logic [ScoreW-1:0] st_scores[$];
 
   function automatic logic [31:0] expected_signature(
-      hd_job_t job, hd_peak_t [Cfg.NumAngles-1:0] peaks, int count);
+      hd_job_t job, hd_peak_t [Cfg.NumAngles-1:0] peaks, int count, hd_weights_t weights);
     byte unsigned data[$];
     logic [7:0] edges = '0;
     foreach (st_scores[i]) push_le(data, st_scores[i], 4);
@@ -1315,16 +1324,26 @@ module tb;
         push_le(data, 32'h0, 4);
       end
     end
+    // with WEIGHTS and an ok status, the record words of each angle below the peak count
+    if (job.weights && weights.status == WeightsOk) begin
+      for (int k = 0; k < count; k++) begin
+        push_le(data, {24'h0, weights.exponent[k]}, 4);
+        for (int n = 0; n < Cfg.NumCh; n++) push_le(data, weights.weight[k][n], 4);
+      end
+    end
     return crc32_bytes(data);
   endfunction
 
   // one self-test job through the score stream and the result port
   task automatic run_self_test(int unsigned seed, logic [7:0] fault, output logic [31:0] signature,
-                               output longint finish);
+                               output longint finish, input bit weights = 1'b0,
+                               input hd_wstatus_e wstatus = WeightsNone);
     int unsigned state = seed;
     int count;
+    int words;
     hd_job_t job = '0;
     hd_peak_t [Cfg.NumAngles-1:0] peaks;
+    hd_weights_t job_weights;
     longint handshake;
     reg_write(RegStCtrl, 32'h2);
     admit_self_test();
@@ -1355,7 +1374,20 @@ module tb;
       peaks[p].score = 32'(state) * 7;
       peaks[p].edge_flag = state[3];
     end
-    signature = expected_signature(job, peaks, count);
+    // weights in every entry, also past the build's angles and channels and without WEIGHTS
+    job.weights = weights;
+    if (weights && count == 0) count = 1;
+    for (int k = 0; k < WeightsMaxAngles; k++) begin
+      state = state * 1103515245 + 12345;
+      job_weights.exponent[k] = 8'(state >> 7);
+      for (int n = 0; n < WeightsMaxCh; n++) begin
+        state = state * 1103515245 + 12345;
+        job_weights.weight[k][n] = hd_cplx16_t'(state ^ (state << 13));
+      end
+    end
+    job_weights.status = wstatus;
+    signature = expected_signature(job, peaks, count, job_weights);
+    words = 10 + ((weights && wstatus == WeightsOk) ? count * (1 + Cfg.NumCh) : 0);
 
     // a non-self-test result and a result without ready are ignored
     result_job = job;
@@ -1363,10 +1395,11 @@ module tb;
     result_valid = 1'b1;
     result_ready = 1'b1;
     tick();
-    result_job   = job;
-    result_peaks = peaks;
-    result_count = 3'(count);
-    result_ready = 1'b0;
+    result_job     = job;
+    result_peaks   = peaks;
+    result_count   = 3'(count);
+    result_weights = job_weights;
+    result_ready   = 1'b0;
     tick(3);
     result_ready = 1'b1;
     tick();
@@ -1375,10 +1408,11 @@ module tb;
     result_ready = 1'b0;
     result_peaks = '0;
     result_count = '0;
-    while (st_busy && cycle < handshake + 40) tick();
+    result_weights = '0;
+    while (st_busy && cycle < handshake + 200) tick();
     finish = cycle - 1;
-    check(finish - handshake <= 16, $sformatf(
-          "outcome %0d cycles after the result", finish - handshake));
+    check(finish - handshake <= 6 + longint'(words), $sformatf(
+          "outcome %0d cycles after the result, %0d words", finish - handshake, words));
   endtask
 
   task automatic test_st_signature(int unsigned seed);
@@ -1449,6 +1483,78 @@ module tb;
     clear_all_status();
   endtask
 
+  task automatic test_st_weights(int unsigned seed);
+    logic [31:0] plain;
+    logic [31:0] signature;
+    logic [31:0] again;
+    logic [31:0] rdata;
+    longint finish;
+    $display("test: self-test with WEIGHTS");
+    clear_all_status();
+
+    // ST_MVDR fields reach the job
+    reg_write(RegStMvdr, 32'hFFFF_FFFF);
+    reg_expect(RegStMvdr, 32'h8000_FFFF);
+    check(st_weights && st_desc.load_frac == 16'hFFFF, "ST_MVDR fields at the job");
+    reg_write(RegStMvdr, 32'h7F00_1234);
+    reg_expect(RegStMvdr, 32'h0000_1234);
+    check(!st_weights && st_desc.load_frac == 16'h1234, "ST_MVDR fields at the job");
+    reg_write(RegStMvdr, 32'h8000_0100);
+    check(st_weights && st_desc.load_frac == 16'h0100, "ST_MVDR fields at the job");
+
+    // the same job without WEIGHTS, then with it: the weights extend the signature
+    reg_write(RegStExpSig, 32'h0);
+    run_self_test(seed + 21, FaultNone, plain, finish);
+    reg_expect(RegStLastSig, plain);
+    run_self_test(seed + 21, FaultNone, signature, finish, 1'b1, WeightsOk);
+    check(signature != plain, "the weights did not change the signature");
+    reg_expect(RegStLastSig, signature);
+    reg_write(RegStExpSig, signature);
+    run_self_test(seed + 21, FaultNone, again, finish, 1'b1, WeightsOk);
+    reg_expect(RegStLastSig, signature);
+    reg_read(RegStStatus, rdata);
+    check(rdata[3:2] == 2'd1, $sformatf("ST_STATUS %08h after the known answer", rdata));
+
+    // a singular or empty status signs no weights
+    run_self_test(seed + 21, FaultNone, again, finish, 1'b1, WeightsSingular);
+    check(again == plain, "a singular status changed the signature model");
+    reg_expect(RegStLastSig, plain);
+    run_self_test(seed + 21, FaultNone, again, finish, 1'b1, WeightsNone);
+    reg_expect(RegStLastSig, plain);
+
+    // other seeds, every peak count
+    for (int i = 0; i < 8; i++) begin
+      run_self_test(seed + 30 + i, FaultNone, again, finish, 1'b1, WeightsOk);
+      reg_expect(RegStLastSig, again);
+    end
+    reg_write(RegStMvdr, 32'h0);
+    clear_all_status();
+  endtask
+
+  task automatic test_watchdog_mvdr();
+    int bound = 12;
+    logic [WatchdogW-1:0] saved_bound = watchdog_bound;
+    $display("test: watchdog of the weights stage");
+    clear_all_status();
+    watchdog_bound = 24'(bound);
+    stall_stage(StageMvdr, bound);
+    tick(4);
+    reg_expect(RegFaultStatus, 32'h0);
+    own_check_on = 1'b0;
+    stage_mon[StageMvdr].busy = 1'b1;
+    stage_mon[StageMvdr].moved = 1'b0;
+    tick(bound + 4);
+    reg_expect(RegFaultStatus, 32'h1 << FsWatchdog);
+    check(own_hold, "own counter not held by the weights stage");
+    stage_mon[StageMvdr] = '0;
+    tick(4);
+    check(!own_hold, "hold kept after the weights stage went idle");
+    tick(2 * own_period_expected + 2);
+    own_expect(own_period_expected);
+    watchdog_bound = saved_bound;
+    clear_all_status();
+  endtask
+
   int unsigned seed = 1;
 
   initial begin
@@ -1484,6 +1590,8 @@ module tb;
     test_bus_timeout();
     test_st_timer();
     test_st_signature(seed);
+    test_st_weights(seed);
+    test_watchdog_mvdr();
     test_alive_random(seed);
     test_mid_reset();
 
