@@ -12,6 +12,9 @@ module hd_axi_wr
     output logic                            rec_ready_o,
     input  hd_wr_cmd_t                      rec_cmd_i,
     input  logic        [RecordBytes*8-1:0] rec_data_i,
+    input  logic                            rec_ext_valid_i,
+    input  logic        [ Cfg.AxiDataW-1:0] rec_ext_data_i,
+    input  logic                            rec_ext_last_i,
     output logic                            done_valid_o,
     output hd_wr_done_t                     done_o,
     input  logic        [  RetryLimitW-1:0] retry_limit_i,
@@ -53,7 +56,13 @@ module hd_axi_wr
   localparam int unsigned SizeW = $clog2(BusBytes);
   localparam int unsigned RecBits = RecordBytes * 8;
   localparam int unsigned BeatsPerRec = RecBits / Cfg.AxiDataW;
-  localparam int unsigned BeatW = $clog2(BeatsPerRec);
+  localparam int unsigned ShortBeatW = $clog2(BeatsPerRec);
+  localparam int unsigned LongBytes = weights_rec_bytes(Cfg.NumAngles, Cfg.NumCh);
+  localparam int unsigned LongBeats = (LongBytes + BusBytes - 1) / BusBytes;
+  localparam int unsigned ExtBeats = LongBeats - BeatsPerRec;
+  localparam int unsigned ExtBeatW = $clog2(ExtBeats);
+  localparam int unsigned ExtWords = AxiWriteSlots << ExtBeatW;
+  localparam int unsigned BeatW = $clog2(LongBeats);
   localparam int unsigned NumSlots = AxiWriteSlots;
   localparam int unsigned SlotW = $clog2(NumSlots);
   localparam int unsigned RetryW = $bits(retry_limit_i);
@@ -67,78 +76,91 @@ module hd_axi_wr
 
   typedef logic [SlotW-1:0] slot_idx_t;
 
-  logic                           run_q;
-  logic                           issue_en;
+  logic                             run_q;
+  logic                             issue_en;
 
   // record slots
-  slot_state_e                    slot_state_q    [NumSlots];
-  hd_wr_cmd_t                     slot_cmd_q      [NumSlots];
-  logic        [     RecBits-1:0] slot_data_q     [NumSlots];
-  logic        [      RetryW-1:0] slot_retry_q    [NumSlots];
-  logic        [    NumSlots-1:0] slot_free;
-  logic        [    NumSlots-1:0] slot_issued;
-  slot_idx_t                      alloc_idx;
-  logic                           accept;
+  slot_state_e                      slot_state_q    [NumSlots];
+  hd_wr_cmd_t                       slot_cmd_q      [NumSlots];
+  logic        [       RecBits-1:0] slot_data_q     [NumSlots];
+  logic        [        RetryW-1:0] slot_retry_q    [NumSlots];
+  logic        [      NumSlots-1:0] slot_free;
+  logic        [      NumSlots-1:0] slot_issued;
+  slot_idx_t                        alloc_idx;
+  logic                             accept;
+
+  // beats of long records past their first 64 bytes, by slot
+  logic                             fill_q;
+  slot_idx_t                        fill_slot_q;
+  logic        [      ExtBeatW-1:0] fill_beat_q;
+  logic                             fill_end;
+  logic                             fresh_in_valid;
+  slot_idx_t                        fresh_in;
+  logic                             ext_re;
+  logic        [ExtBeatW+SlotW-1:0] ext_raddr;
+  logic        [  Cfg.AxiDataW-1:0] ext_rdata;
 
   // issue queues
-  logic                           fresh_in_ready;
-  logic                           fresh_out_valid;
-  logic                           fresh_out_ready;
-  slot_idx_t                      fresh_out;
-  logic                           retry_in_valid;
-  logic                           retry_in_ready;
-  logic                           retry_out_valid;
-  logic                           retry_out_ready;
-  slot_idx_t                      retry_out;
-  logic                           issue;
-  slot_idx_t                      issue_idx;
-  logic        [             1:0] issue_ring;
+  logic                             fresh_in_ready;
+  logic                             fresh_out_valid;
+  logic                             fresh_out_ready;
+  slot_idx_t                        fresh_out;
+  logic                             retry_in_valid;
+  logic                             retry_in_ready;
+  logic                             retry_out_valid;
+  logic                             retry_out_ready;
+  slot_idx_t                        retry_out;
+  logic                             issue;
+  slot_idx_t                        issue_idx;
+  logic        [               1:0] issue_ring;
 
   // AW register
-  hd_axi_ax_t                     aw_q;
-  logic                           aw_valid_q;
-  slot_idx_t                      aw_slot_q;
-  logic                           aw_free;
+  hd_axi_ax_t                       aw_q;
+  logic                             aw_valid_q;
+  slot_idx_t                        aw_slot_q;
+  logic                             aw_free;
 
   // handshakes seen by the B lookup
-  logic                           aw_sent_q;
-  slot_idx_t                      aw_sent_slot_q;
-  logic                           w_sent_q;
-  slot_idx_t                      w_sent_slot_q;
-  logic        [    NumSlots-1:0] slot_aw_done_q;
-  logic        [    NumSlots-1:0] slot_w_done_q;
+  logic                             aw_sent_q;
+  slot_idx_t                        aw_sent_slot_q;
+  logic                             w_sent_q;
+  slot_idx_t                        w_sent_slot_q;
+  logic        [      NumSlots-1:0] slot_aw_done_q;
+  logic        [      NumSlots-1:0] slot_w_done_q;
 
   // W order and beats
-  logic                           wq_in_ready;
-  logic                           wq_out_valid;
-  logic                           wq_out_ready;
-  slot_idx_t                      wq_out;
-  logic                           w_active_q;
-  slot_idx_t                      w_slot_q;
-  logic        [       BeatW-1:0] w_beat_q;
-  logic                           w_valid_q;
-  logic        [Cfg.AxiDataW-1:0] w_data_q;
-  logic                           w_last_q;
-  logic                           w_load;
-  slot_idx_t                      w_slot;
-  logic        [       BeatW-1:0] w_beat;
+  logic                             wq_in_ready;
+  logic                             wq_out_valid;
+  logic                             wq_out_ready;
+  slot_idx_t                        wq_out;
+  logic                             w_active_q;
+  slot_idx_t                        w_slot_q;
+  logic        [         BeatW-1:0] w_beat_q;
+  logic                             w_valid_q;
+  logic        [  Cfg.AxiDataW-1:0] w_data_q;
+  logic                             w_last_q;
+  logic                             w_load;
+  slot_idx_t                        w_slot;
+  logic        [         BeatW-1:0] w_beat;
+  logic        [         BeatW-1:0] w_final;
+  logic        [         BeatW-1:0] w_next;
 
   // B order per ring
-  logic        [    NumRings-1:0] ring_in_valid;
-  logic        [    NumRings-1:0] ring_in_ready;
-  logic        [    NumRings-1:0] ring_out_valid;
-  logic        [    NumRings-1:0] ring_out_ready;
-  slot_idx_t                      ring_out        [NumRings];
+  logic        [      NumRings-1:0] ring_in_valid;
+  logic        [      NumRings-1:0] ring_in_ready;
+  logic        [      NumRings-1:0] ring_out_valid;
+  logic        [      NumRings-1:0] ring_out_ready;
+  slot_idx_t                        ring_out        [NumRings];
 
   // B input stage
-  logic                           b_valid_q;
-  logic        [      AxiIdW-1:0] b_id_q;
-  logic        [    AxiRespW-1:0] b_resp_q;
-  logic        [             1:0] b_ring;
-  logic                           b_hit;
-  slot_idx_t                      b_slot;
-  logic                           b_err;
-  logic                           b_retry;
+  logic                             b_valid_q;
+  logic        [        AxiIdW-1:0] b_id_q;
+  logic        [      AxiRespW-1:0] b_resp_q;
+  logic        [               1:0] b_ring;
+  logic                             b_hit;
+  slot_idx_t                        b_slot;
+  logic                             b_err;
+  logic                             b_retry;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -166,8 +188,44 @@ module hd_axi_wr
     assign slot_issued[i] = (slot_state_q[i] == SlotIssued);
   end
 
-  assign rec_ready_o = issue_en && (|slot_free);
+  assign rec_ready_o = issue_en && (|slot_free) && !fill_q;
   assign accept = rec_valid_i && rec_ready_o;
+
+  // a long record joins the queue once its last beat is stored
+  assign fill_end = rec_ext_valid_i && rec_ext_last_i;
+  assign fresh_in_valid = (accept && !rec_cmd_i.weights) || fill_end;
+  assign fresh_in = fill_end ? fill_slot_q : alloc_idx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_q      <= 1'b0;
+      fill_slot_q <= '0;
+      fill_beat_q <= '0;
+    end else if (clear_i) begin
+      fill_q      <= 1'b0;
+      fill_beat_q <= '0;
+    end else if (accept && rec_cmd_i.weights) begin
+      fill_q      <= 1'b1;
+      fill_slot_q <= alloc_idx;
+      fill_beat_q <= '0;
+    end else if (rec_ext_valid_i) begin
+      fill_q      <= !rec_ext_last_i;
+      fill_beat_q <= fill_beat_q + 1'b1;
+    end
+  end
+
+  hd_ram_1r1w #(
+      .Words(ExtWords),
+      .Width(Cfg.AxiDataW)
+  ) u_ext_ram (
+      .clk_i  (clk_i),
+      .we_i   (rec_ext_valid_i),
+      .waddr_i({fill_slot_q, fill_beat_q}),
+      .wdata_i(rec_ext_data_i),
+      .re_i   (ext_re),
+      .raddr_i(ext_raddr),
+      .rdata_o(ext_rdata)
+  );
 
   // every queue holds at most one entry per slot, so it cannot overflow, and its
   // ready is read only by the assertions below
@@ -181,9 +239,9 @@ module hd_axi_wr
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (clear_i || drain_i),
-      .in_valid_i (accept),
+      .in_valid_i (fresh_in_valid),
       .in_ready_o (fresh_in_ready),
-      .in_data_i  (alloc_idx),
+      .in_data_i  (fresh_in),
       .out_valid_o(fresh_out_valid),
       .out_ready_i(fresh_out_ready),
       .out_data_o (fresh_out),
@@ -229,7 +287,7 @@ module hd_axi_wr
       aw_slot_q  <= issue_idx;
       aw_q.id    <= AxiIdW'(issue_ring);
       aw_q.addr  <= slot_cmd_q[issue_idx].addr;
-      aw_q.len   <= 8'(BeatsPerRec - 1);
+      aw_q.len   <= slot_cmd_q[issue_idx].weights ? 8'(LongBeats - 1) : 8'(BeatsPerRec - 1);
       aw_q.size  <= 3'(SizeW);
       aw_q.burst <= AxiBurstIncr;
       aw_q.lock  <= 1'b0;
@@ -267,6 +325,12 @@ module hd_axi_wr
   assign w_slot = w_active_q ? w_slot_q : wq_out;
   assign w_beat = w_active_q ? w_beat_q : '0;
   assign wq_out_ready = w_load && !w_active_q;
+  assign w_final = slot_cmd_q[w_slot].weights ? BeatW'(LongBeats - 1) : BeatW'(BeatsPerRec - 1);
+  assign w_next = w_beat + 1'b1;
+
+  // the RAM beat is read one load ahead, so it waits in the RAM's output for its load
+  assign ext_re = w_load && (w_beat != w_final) && (w_next >= BeatW'(BeatsPerRec));
+  assign ext_raddr = {w_slot, ExtBeatW'(w_next - BeatW'(BeatsPerRec))};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -281,10 +345,10 @@ module hd_axi_wr
       w_last_q   <= 1'b0;
     end else if (w_load) begin
       w_valid_q  <= 1'b1;
-      w_last_q   <= (w_beat == BeatW'(BeatsPerRec - 1));
-      w_active_q <= (w_beat != BeatW'(BeatsPerRec - 1));
+      w_last_q   <= (w_beat == w_final);
+      w_active_q <= (w_beat != w_final);
       w_slot_q   <= w_slot;
-      w_beat_q   <= w_beat + 1'b1;
+      w_beat_q   <= w_next;
     end else if (w_ready_i) begin
       w_valid_q <= 1'b0;
     end
@@ -292,7 +356,11 @@ module hd_axi_wr
 
   always_ff @(posedge clk_i) begin
     if (w_load) begin
-      w_data_q <= slot_data_q[w_slot][w_beat*Cfg.AxiDataW+:Cfg.AxiDataW];
+      if (w_beat < BeatW'(BeatsPerRec)) begin
+        w_data_q <= slot_data_q[w_slot][w_beat[ShortBeatW-1:0]*Cfg.AxiDataW+:Cfg.AxiDataW];
+      end else begin
+        w_data_q <= ext_rdata;
+      end
     end
   end
 
@@ -456,7 +524,7 @@ module hd_axi_wr
     end
   end
 
-  assign idle_o = !(|slot_issued) && !w_active_q && !w_valid_q && !wq_out_valid;
+  assign idle_o = !(|slot_issued) && !w_active_q && !w_valid_q && !wq_out_valid && !fill_q;
 
   assign age_start_o = issue;
   assign age_start_idx_o = issue_idx;
@@ -492,7 +560,8 @@ module hd_axi_wr
 
   a_w_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    w_valid_o && w_ready_i |-> (w_last_o == (w_count_q == 8'(BeatsPerRec - 1))));
+    w_valid_o && w_ready_i |-> (w_last_o == (w_count_q == (slot_cmd_q[w_slot_q].weights ?
+        8'(LongBeats - 1) : 8'(BeatsPerRec - 1)))));
 
   a_rec_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -510,7 +579,24 @@ module hd_axi_wr
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> wq_in_ready);
 
   a_fresh_queue_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> fresh_in_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fresh_in_valid |-> fresh_in_ready);
+
+  a_one_fresh_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(accept && fill_end));
+
+  a_ext_in_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) rec_ext_valid_i |-> fill_q);
+
+  a_ext_last_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    rec_ext_valid_i |-> rec_ext_last_i == (fill_beat_q == ExtBeatW'(ExtBeats - 1)));
+
+  a_fill_slot_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    fill_q |-> slot_state_q[fill_slot_q] == SlotQueued);
+
+  a_long_fits :
+  assert property (@(posedge clk_i) 1'b1 |-> (LongBeats <= AxiMaxBurstBeats) && (ExtBeats >= 1));
 
   a_retry_queue_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retry_in_valid |-> retry_in_ready);

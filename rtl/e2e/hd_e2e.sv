@@ -48,10 +48,14 @@ module hd_e2e
     input hd_wr_cmd_t rec_cmd_i,
     input hd_obj_hdr_t rec_hdr_i,
     input hd_rec_payload_t rec_payload_i,
+    input hd_weights_t rec_weights_i,
     output logic wr_valid_o,
     input logic wr_ready_i,
     output hd_wr_cmd_t wr_cmd_o,
     output logic [RecordBytes*8-1:0] wr_data_o,
+    output logic wr_ext_valid_o,
+    output logic [Cfg.AxiDataW-1:0] wr_ext_data_o,
+    output logic wr_ext_last_o,
 
     output hd_e2e_fault_t fault_o,
     output logic idle_o
@@ -128,19 +132,25 @@ module hd_e2e
       .slot_release_idx_i(slot_release_idx_i)
   );
 
-  hd_e2e_rec u_rec (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (clear_i),
-      .rec_valid_i  (rec_valid_i),
-      .rec_ready_o  (rec_ready_o),
-      .rec_cmd_i    (rec_cmd_i),
-      .rec_hdr_i    (rec_hdr_i),
-      .rec_payload_i(rec_payload_i),
-      .wr_valid_o   (wr_valid_o),
-      .wr_ready_i   (wr_ready_i),
-      .wr_cmd_o     (wr_cmd_o),
-      .wr_data_o    (wr_data_o)
+  hd_e2e_rec #(
+      .Cfg(Cfg)
+  ) u_rec (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .rec_valid_i   (rec_valid_i),
+      .rec_ready_o   (rec_ready_o),
+      .rec_cmd_i     (rec_cmd_i),
+      .rec_hdr_i     (rec_hdr_i),
+      .rec_payload_i (rec_payload_i),
+      .rec_weights_i (rec_weights_i),
+      .wr_valid_o    (wr_valid_o),
+      .wr_ready_i    (wr_ready_i),
+      .wr_cmd_o      (wr_cmd_o),
+      .wr_data_o     (wr_data_o),
+      .wr_ext_valid_o(wr_ext_valid_o),
+      .wr_ext_data_o (wr_ext_data_o),
+      .wr_ext_last_o (wr_ext_last_o)
   );
 
 `ifndef SYNTHESIS

@@ -163,6 +163,9 @@ module hd_doa
   logic wr_ready;
   hd_wr_cmd_t wr_cmd;
   logic [RecordBytes*8-1:0] wr_data;
+  logic wr_ext_valid;
+  logic [Cfg.AxiDataW-1:0] wr_ext_data;
+  logic wr_ext_last;
   logic wr_done_valid;
   hd_wr_done_t wr_done;
 
@@ -276,6 +279,9 @@ module hd_doa
       .wr_ready_o     (wr_ready),
       .wr_cmd_i       (wr_cmd),
       .wr_data_i      (wr_data),
+      .wr_ext_valid_i (wr_ext_valid),
+      .wr_ext_data_i  (wr_ext_data),
+      .wr_ext_last_i  (wr_ext_last),
       .wr_done_valid_o(wr_done_valid),
       .wr_done_o      (wr_done),
       .retry_limit_i  (retry_limit),
@@ -323,10 +329,14 @@ module hd_doa
       .rec_cmd_i         (rec_cmd),
       .rec_hdr_i         (rec_hdr),
       .rec_payload_i     (rec_payload),
+      .rec_weights_i     ('0),
       .wr_valid_o        (wr_valid),
       .wr_ready_i        (wr_ready),
       .wr_cmd_o          (wr_cmd),
       .wr_data_o         (wr_data),
+      .wr_ext_valid_o    (wr_ext_valid),
+      .wr_ext_data_o     (wr_ext_data),
+      .wr_ext_last_o     (wr_ext_last),
       .fault_o           (e2e_fault),
       .idle_o            (e2e_idle)
   );

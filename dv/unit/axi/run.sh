@@ -37,7 +37,7 @@ for seed in $seeds; do
   run_sim "$out/run-$seed.log" "^PASS after" \
     "$out/tb" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 || {
     echo "FAIL $build seed $seed"; exit 1; }
-  grep -E "^(mixed|slow|one stream|stray|no retry|safe|held|ARREADY|AWREADY|WREADY|after drain|after reset|PASS)" "$out/run-$seed.log"
+  grep -E "^(mixed|slow|one stream|stray|no retry|safe|held|ARREADY|AWREADY|WREADY|after drain|after reset|long|PASS)" "$out/run-$seed.log"
   run_sim "$out/age-$seed.log" "^PASS after" \
     "$out/age/tb_age" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 || {
     echo "FAIL $build seed $seed (age tracker)"; exit 1; }

@@ -15,6 +15,11 @@ module tb;
   localparam int unsigned Bytes = DataW / 8;
   localparam int unsigned RecBits = RecordBytes * 8;
   localparam int unsigned BeatsPerRec = RecBits / DataW;
+  localparam int unsigned LongBytes = weights_rec_bytes(Cfg.NumAngles, Cfg.NumCh);
+  localparam int unsigned LongBeats = (LongBytes + Bytes - 1) / Bytes;
+  localparam int unsigned ExtBeats = LongBeats - BeatsPerRec;
+  localparam int unsigned LongBits = LongBeats * DataW;
+  localparam int unsigned SlotBytes = 512;
   localparam int unsigned NumIds = 2 ** AxiIdW;
   localparam int unsigned UsedStreams = 10;
   localparam int unsigned PageBytes = 4096;
@@ -23,7 +28,7 @@ module tb;
   localparam longint unsigned WatchdogCycles = 400_000;
   localparam int unsigned MaxErrors = 20;
 
-  typedef logic [RecBits-1:0] record_t;
+  typedef logic [LongBits-1:0] record_t;
 
   // clock, reset and dut ports
   logic clk = 1'b0;
@@ -40,7 +45,10 @@ module tb;
   logic wr_valid = 1'b0;
   logic wr_ready;
   hd_wr_cmd_t wr_cmd = '0;
-  record_t wr_data = '0;
+  logic [RecBits-1:0] wr_data = '0;
+  logic wr_ext_valid = 1'b0;
+  logic [DataW-1:0] wr_ext_data = '0;
+  logic wr_ext_last = 1'b0;
   logic wr_done_valid;
   hd_wr_done_t wr_done;
   logic [RetryLimitW-1:0] retry_limit = 4'd3;
@@ -73,6 +81,9 @@ module tb;
       .wr_ready_o     (wr_ready),
       .wr_cmd_i       (wr_cmd),
       .wr_data_i      (wr_data),
+      .wr_ext_valid_i (wr_ext_valid),
+      .wr_ext_data_i  (wr_ext_data),
+      .wr_ext_last_i  (wr_ext_last),
       .wr_done_valid_o(wr_done_valid),
       .wr_done_o      (wr_done),
       .retry_limit_i  (retry_limit),
@@ -162,6 +173,7 @@ module tb;
   typedef struct {
     logic [AxiIdW-1:0] id;
     longint unsigned addr;
+    int unsigned beats;
     int serial;
   } aw_entry_t;
 
@@ -175,6 +187,7 @@ module tb;
   bit err_beat[longint unsigned];
   aw_entry_t aw_wait[$];
   record_t w_done_bursts[$];
+  int unsigned w_done_beats[$];
   record_t w_cur;
   int unsigned w_count;
   b_entry_t b_queue[NumIds][$];
@@ -182,6 +195,7 @@ module tb;
   int unsigned fail_count[longint unsigned];
   logic [1:0] fail_resp[longint unsigned];
   record_t sent_record[longint unsigned];
+  bit sent_long[longint unsigned];
   record_t written[longint unsigned];
   int unsigned stray_sent = 0;
   int unsigned stray_seen = 0;
@@ -284,6 +298,7 @@ module tb;
     end
     aw_wait.delete();
     w_done_bursts.delete();
+    w_done_beats.delete();
     w_count = 0;
     last_r_mid = 1'b0;
   endfunction
@@ -511,23 +526,28 @@ module tb;
       // AW
       if (axi_req.aw_valid && axi_rsp.aw_ready) begin
         check_ax(axi_req.aw, "AW");
-        if (axi_req.aw.len != 8'(BeatsPerRec - 1)) fail("AW len is not one record");
+        if ((axi_req.aw.len != 8'(BeatsPerRec - 1)) && (axi_req.aw.len != 8'(LongBeats - 1))) begin
+          fail("AW len is not one record");
+        end
         if (axi_req.aw.id >= AxiIdW'(NumRings)) fail("AW id is not a ring");
         addr = longint'(axi_req.aw.addr);
         if (!attempts.exists(addr)) attempts[addr] = 0;
         attempts[addr]++;
-        aw_wait.push_back('{id: axi_req.aw.id, addr: addr, serial: aw_serial});
+        aw_wait.push_back('{id: axi_req.aw.id, addr: addr, beats: axi_req.aw.len + 1,
+                          serial: aw_serial});
       end
       rsp_next.aw_ready = !hold_aw && chance(aw_ready_pct);
 
       // W, in AW order
       if (axi_req.w_valid && axi_rsp.w_ready) begin
         if (axi_req.w_strb != '1) fail("write strobes not full");
+        if (w_count == 0) w_cur = '0;
         w_cur[w_count*DataW+:DataW] = axi_req.w_data;
         w_count++;
-        if (axi_req.w_last != (w_count == BeatsPerRec)) fail("w_last off the burst length");
-        if (axi_req.w_last || (w_count == BeatsPerRec)) begin
+        if (!axi_req.w_last && (w_count == LongBeats)) fail("w_last missing");
+        if (axi_req.w_last || (w_count == LongBeats)) begin
           w_done_bursts.push_back(w_cur);
+          w_done_beats.push_back(w_count);
           w_count = 0;
         end
       end
@@ -536,12 +556,22 @@ module tb;
       while ((aw_wait.size() != 0) && (w_done_bursts.size() != 0)) begin
         aw_entry_t aw;
         logic [1:0] resp;
-        aw   = aw_wait.pop_front();
-        data = w_done_bursts.pop_front();
+        int unsigned beats;
+        aw    = aw_wait.pop_front();
+        data  = w_done_bursts.pop_front();
+        beats = w_done_beats.pop_front();
         if (!sent_record.exists(aw.addr)) begin
           fail($sformatf("write to %h, which no record names", aw.addr));
-        end else if (data != sent_record[aw.addr]) begin
-          fail($sformatf("write data at %h differs from the record", aw.addr));
+        end else begin
+          if (data != sent_record[aw.addr]) begin
+            fail($sformatf("write data at %h differs from the record", aw.addr));
+          end
+          if (aw.beats != (sent_long[aw.addr] ? LongBeats : BeatsPerRec)) begin
+            fail($sformatf("AW at %h of %0d beats", aw.addr, aw.beats));
+          end
+          if (beats != aw.beats) begin
+            fail($sformatf("W burst at %h of %0d beats, AW of %0d", aw.addr, beats, aw.beats));
+          end
         end
         resp = AxiRespOkay;
         if (fail_count.exists(aw.addr) && (attempts[aw.addr] <= fail_count[aw.addr])) begin
@@ -639,6 +669,8 @@ module tb;
   int unsigned recs_ok = 0;
   int unsigned recs_failed = 0;
   int unsigned recs_retried = 0;
+  int unsigned long_ok = 0;
+  int unsigned long_retried = 0;
 
   function automatic bit expectations_empty();
     for (int i = 0; i < NumIds; i++) begin
@@ -719,6 +751,8 @@ module tb;
           if (exp_ok) recs_ok++;
           else recs_failed++;
           if (exp.fails != 0) recs_retried++;
+          if (sent_long[exp.addr] && exp_ok) long_ok++;
+          if (sent_long[exp.addr] && (exp.fails != 0)) long_retried++;
         end
       end
     end
@@ -747,6 +781,8 @@ module tb;
   bit one_stream = 1'b0;
   longint unsigned read_page = 0;
   int unsigned record_seq = 0;
+  int unsigned long_pct = 30;
+  int unsigned long_w_at_entry = 0;
 
   function automatic hd_rd_cmd_t random_cmd();
     hd_rd_cmd_t cmd;
@@ -812,6 +848,8 @@ module tb;
     for (int unsigned n = 0; n < count && !abort; n++) begin
       exp_rec_t rec;
       record_t data;
+      bit long;
+      bit taken;
       int key;
       int unsigned gap;
       gap = (start_now && (n == 0)) ? 0 : rnd(8);
@@ -826,7 +864,7 @@ module tb;
       end while (exp_recs.exists(
           key
       ));
-      rec.addr = WriteBase + longint'(record_seq) * RecordBytes;
+      rec.addr = WriteBase + longint'(record_seq) * SlotBytes;
       record_seq++;
       rec.fails = 0;
       if (chance(fail_pct)) begin
@@ -834,13 +872,31 @@ module tb;
         fail_count[rec.addr] = rec.fails;
         fail_resp[rec.addr] = chance(50) ? AxiRespSlvErr : AxiRespDecErr;
       end
-      for (int i = 0; i < RecBits / 32; i++) data[i*32+:32] = 32'(rnd(32'hFFFF_FFFF) ^ rnd(7));
+      long = chance(long_pct);
+      data = '0;
+      for (int i = 0; i < (long ? LongBits : RecBits) / 32; i++) begin
+        data[i*32+:32] = 32'(rnd(32'hFFFF_FFFF) ^ rnd(7));
+      end
       sent_record[rec.addr] = data;
-      wr_cmd   <= '{ring: rec.ring, tag: rec.tag, addr: AxiAddrW'(rec.addr)};
-      wr_data  <= data;
+      sent_long[rec.addr]   = long;
+      wr_cmd   <= '{weights: long, ring: rec.ring, tag: rec.tag, addr: AxiAddrW'(rec.addr)};
+      wr_data  <= data[RecBits-1:0];
       wr_valid <= 1'b1;
       do @(negedge clk); while (!wr_ready && !abort);
+      taken = wr_ready;
       @(posedge clk);
+      // the other beats of a long record follow its handshake back to back
+      if (long && taken) begin
+        wr_valid <= 1'b0;
+        for (int b = 0; b < ExtBeats; b++) begin
+          wr_ext_valid <= 1'b1;
+          wr_ext_data  <= data[(BeatsPerRec+b)*DataW+:DataW];
+          wr_ext_last  <= b == ExtBeats - 1;
+          @(posedge clk);
+        end
+        wr_ext_valid <= 1'b0;
+        wr_ext_last  <= 1'b0;
+      end
       if (!abort) exp_recs[key] = rec;
     end
     wr_valid <= 1'b0;
@@ -989,6 +1045,7 @@ module tb;
           enter_safe();
           @(negedge clk);
           if (axi_req.aw_valid || axi_req.w_valid) open_at_entry++;
+          if (w_count >= BeatsPerRec) long_w_at_entry++;
         end
       join
       repeat (200) @(posedge clk);
@@ -1178,6 +1235,11 @@ module tb;
     stray_pct = 0;
     safe_sweep_read(16);
     safe_sweep_write(24);
+    long_pct = 100;
+    safe_sweep_write(40);
+    long_pct = 30;
+    if (long_w_at_entry == 0) fail("safe sweep never met the W beats of a long record");
+    $display("safe sweep of long records: %0d entries within their W beats", long_w_at_entry);
     stray_pct = 1;
 
     // bus timeout with one kind of stall at a time and other traffic moving
@@ -1255,9 +1317,11 @@ module tb;
     if (max_writes_open != 4) fail($sformatf("at most %0d writes open", max_writes_open));
     if (interleaved == 0) fail("no interleaved R beats seen");
     if (beats_checked == 0 || recs_ok == 0) fail("no beat or record checked");
+    if (long_ok == 0 || long_retried == 0) fail("no long record written or retried");
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("%0d reads and %0d writes open at most, %0d interleaved beats", max_reads_open,
              max_writes_open, interleaved);
+    $display("long records: %0d written, %0d retried", long_ok, long_retried);
     $display("PASS after %0d cycles", cycle);
     $finish;
   end

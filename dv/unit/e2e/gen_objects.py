@@ -378,20 +378,66 @@ def build(bus_bytes, slot_bytes):
     v.drain()
     v.status(0)
 
-    # records, crc from zlib
-    for k in range(12):
-        header = struct.pack("<IHHII", rng.getrandbits(32), rng.getrandbits(16), 48,
-                             rng.getrandbits(32), rng.getrandbits(32))
-        payload = bytes(rng.getrandbits(8) for _ in range(48))
-        record = bytearray(header + payload)
-        record[12:16] = b"\0\0\0\0"
-        crc = zlib.crc32(bytes(record)) & 0xFFFFFFFF
-        record[12:16] = struct.pack("<I", crc)
-        cmd = (rng.getrandbits(2) << 44) | (rng.getrandbits(4) << 40) | rng.getrandbits(40)
-        v.emit("P", f"{cmd:012x}", Vectors.hex(header + payload, 64),
-               Vectors.hex(bytes(record), 64))
+    # short and long records mixed, crc from zlib
+    kinds = ["short"] * 12 + ["ok"] * 6 + ["singular", "none"]
+    rng.shuffle(kinds)
+    for kind in kinds:
+        if kind == "short":
+            short_record(v, rng)
+        else:
+            long_record(v, rng, bus_bytes, kind)
     v.emit("Z")
     return v.lines
+
+
+def short_record(v, rng):
+    header = struct.pack("<IHHII", rng.getrandbits(32), rng.getrandbits(16), 48,
+                         rng.getrandbits(32), rng.getrandbits(32))
+    payload = bytes(rng.getrandbits(8) for _ in range(48))
+    record = bytearray(header + payload)
+    record[12:16] = b"\0\0\0\0"
+    crc = zlib.crc32(bytes(record)) & 0xFFFFFFFF
+    record[12:16] = struct.pack("<I", crc)
+    cmd = (rng.getrandbits(2) << 44) | (rng.getrandbits(4) << 40) | rng.getrandbits(40)
+    v.emit("P", f"{cmd:012x}", Vectors.hex(header + payload, 64), Vectors.hex(bytes(record), 64))
+
+
+def long_record(v, rng, bus_bytes, kind):
+    """A weights record: random weights in every entry of the largest build, of which the build
+    lays out its own angles and channels, and none of them unless the status is ok."""
+    angles, channels = (4, 16) if bus_bytes == 32 else (3, 8)
+    status = {"none": 0, "ok": 1, "singular": 2}[kind]
+    exponents = [rng.getrandbits(8) for _ in range(4)]
+    weights = [[rng.getrandbits(32) for _ in range(16)] for _ in range(4)]
+    packed = status << 2080
+    for k in range(4):
+        packed |= exponents[k] << (2048 + 8 * k)
+        for n in range(16):
+            packed |= weights[k][n] << (32 * (16 * k + n))
+
+    total = 64 + 4 * angles * (1 + channels)
+    header = struct.pack("<IHHII", rng.getrandbits(32), rng.getrandbits(16),
+                         rng.getrandbits(16), rng.getrandbits(32), rng.getrandbits(32))
+    payload = bytes(rng.getrandbits(8) for _ in range(48))
+    body = bytearray()
+    for k in range(angles):
+        body += struct.pack("<I", exponents[k])
+        for n in range(channels):
+            body += struct.pack("<I", weights[k][n])
+    if status != 1:
+        body = bytearray(len(body))
+    record = bytearray(header + payload) + body
+    record[6:8] = struct.pack("<H", total - 16)
+    record[12:16] = b"\0\0\0\0"
+    crc = zlib.crc32(bytes(record)) & 0xFFFFFFFF
+    record[12:16] = struct.pack("<I", crc)
+    assert len(record) == total
+    beats = -(-total // bus_bytes)
+    record += bytes(beats * bus_bytes - total)
+    cmd = (1 << 46) | (rng.getrandbits(2) << 44) | (rng.getrandbits(4) << 40) | \
+        (rng.getrandbits(31) << 9)
+    v.emit("N", f"{cmd:012x}", Vectors.hex(header + payload, 64), f"{packed:0521x}",
+           Vectors.hex(bytes(record[:64]), 64), Vectors.hex(bytes(record[64:]), len(record) - 64))
 
 
 def dropped_reads(v):

@@ -15,6 +15,10 @@ module tb;
   localparam int unsigned MaxCycles = 400000;
   localparam int unsigned DrainCycles = 2000;
   localparam int unsigned FaultDelay = 12;
+  localparam int unsigned BusBytes = DataW / 8;
+  localparam int unsigned LongBytes = weights_rec_bytes(Cfg.NumAngles, Cfg.NumCh);
+  localparam int unsigned LongBeats = (LongBytes + BusBytes - 1) / BusBytes;
+  localparam int unsigned ExtBeats = LongBeats - RecordBytes / BusBytes;
 
   typedef struct {
     logic [1:0] land;
@@ -30,6 +34,8 @@ module tb;
   typedef struct {
     hd_wr_cmd_t cmd;
     logic [RecordW-1:0] data;
+    hd_weights_t weights;
+    logic [ExtBeats-1:0][DataW-1:0] ext;
   } record_t;
 
   logic clk = 1'b0;
@@ -68,6 +74,10 @@ module tb;
   hd_wr_cmd_t rec_cmd = '0;
   hd_obj_hdr_t rec_hdr = '0;
   hd_rec_payload_t rec_payload = '0;
+  hd_weights_t rec_weights = '0;
+  logic wr_ext_valid;
+  logic [DataW-1:0] wr_ext_data;
+  logic wr_ext_last;
   logic wr_valid;
   logic wr_ready = 1'b0;
   hd_wr_cmd_t wr_cmd;
@@ -110,10 +120,14 @@ module tb;
       .rec_cmd_i         (rec_cmd),
       .rec_hdr_i         (rec_hdr),
       .rec_payload_i     (rec_payload),
+      .rec_weights_i     (rec_weights),
       .wr_valid_o        (wr_valid),
       .wr_ready_i        (wr_ready),
       .wr_cmd_o          (wr_cmd),
       .wr_data_o         (wr_data),
+      .wr_ext_valid_o    (wr_ext_valid),
+      .wr_ext_data_o     (wr_ext_data),
+      .wr_ext_last_o     (wr_ext_last),
       .fault_o           (fault)
   );
 
@@ -131,6 +145,8 @@ module tb;
   int unsigned words_seen = 0;
   int unsigned faults_seen = 0;
   int unsigned records_seen = 0;
+  int unsigned long_seen = 0;
+  logic [DataW-1:0] ext_q[$];
 
   // watchdog
   always @(posedge clk) begin
@@ -216,6 +232,7 @@ module tb;
         rec_valid = 1'b1;
         rec_cmd = item.cmd;
         {rec_payload, rec_hdr} = item.data;
+        rec_weights = item.weights;
       end
     end
   end
@@ -234,7 +251,33 @@ module tb;
           $error("record %h\n expected %h", wr_data, exp_record.data);
           errors++;
         end
+        if (ext_q.size() != 0) begin
+          $error("record before the last beats of a long record");
+          errors++;
+        end
+        if (exp_record.cmd.weights) begin
+          long_seen++;
+          for (int b = 0; b < ExtBeats; b++) ext_q.push_back(exp_record.ext[b]);
+        end
       end
+    end
+
+    // the beats of a long record follow its handshake one a cycle
+    if (rst_n && wr_ext_valid) begin
+      if (ext_q.size() == 0) begin
+        $error("beat of no long record");
+        errors++;
+      end else begin
+        logic [DataW-1:0] exp_beat;
+        exp_beat = ext_q.pop_front();
+        if (exp_beat !== wr_ext_data || wr_ext_last !== (ext_q.size() == 0)) begin
+          $error("long record beat %h last %b\n expected %h", wr_ext_data, wr_ext_last, exp_beat);
+          errors++;
+        end
+      end
+    end else if (rst_n && ext_q.size() != 0 && !(wr_valid && wr_ready)) begin
+      $error("gap in the beats of a long record");
+      errors++;
     end
   end
 
@@ -244,7 +287,7 @@ module tb;
         return 1'b0;
       end
     end
-    return record_in_q.size() == 0 && record_out_q.size() == 0;
+    return record_in_q.size() == 0 && record_out_q.size() == 0 && ext_q.size() == 0;
   endfunction
 
   function automatic void fields(int parsed, int expected, string code);
@@ -305,6 +348,8 @@ module tb;
     logic [47:0] cmd;
     logic [RecordW-1:0] record_in;
     logic [RecordW-1:0] record_out;
+    hd_weights_t weights;
+    logic [ExtBeats*DataW-1:0] ext;
     verdict_exp_t exp_verdict;
     word_exp_t exp_word;
 
@@ -476,8 +521,21 @@ module tb;
         "P": begin
           record_t item;
           fields($fscanf(fd, "%h %h %h", cmd, record_in, record_out), 3, code);
-          item.cmd  = hd_wr_cmd_t'(cmd[$bits(hd_wr_cmd_t)-1:0]);
+          item.cmd = hd_wr_cmd_t'(cmd[$bits(hd_wr_cmd_t)-1:0]);
           item.data = record_in;
+          item.weights = '0;
+          item.ext = '0;
+          record_in_q.push_back(item);
+          item.data = record_out;
+          record_out_q.push_back(item);
+        end
+        "N": begin
+          record_t item;
+          fields($fscanf(fd, "%h %h %h %h %h", cmd, record_in, weights, record_out, ext), 5, code);
+          item.cmd = hd_wr_cmd_t'(cmd[$bits(hd_wr_cmd_t)-1:0]);
+          item.data = record_in;
+          item.weights = weights;
+          item.ext = ext;
           record_in_q.push_back(item);
           item.data = record_out;
           record_out_q.push_back(item);
@@ -495,13 +553,15 @@ module tb;
       $error("expectations left after the last vector");
       errors++;
     end
-    if (verdicts_seen == 0 || words_seen == 0 || faults_seen == 0 || records_seen == 0) begin
+    if (verdicts_seen == 0 || words_seen == 0 || faults_seen == 0 || records_seen == 0 ||
+        long_seen == 0) begin
       $error("a monitor saw nothing: %0d verdicts %0d words %0d faults %0d records", verdicts_seen,
              words_seen, faults_seen, records_seen);
       errors++;
     end
-    $display("e2e unit test: %0d verdicts, %0d words, %0d faults, %0d records, %0d errors",
-             verdicts_seen, words_seen, faults_seen, records_seen, errors);
+    $display(
+        "e2e unit test: %0d verdicts, %0d words, %0d faults, %0d records (%0d long), %0d errors",
+        verdicts_seen, words_seen, faults_seen, records_seen, long_seen, errors);
     if (errors != 0) $fatal(1, "FAIL");
     $display("PASS");
     $finish;
