@@ -21,6 +21,7 @@ module hd_safety_st
     output logic     pending_o,
     output logic     busy_o,
     output hd_desc_t desc_o,
+    output logic     weights_o,
     input  logic     admit_i,
 
     // score stream
@@ -30,26 +31,34 @@ module hd_safety_st
     input logic [ScoreW-1:0] score_i,
 
     // results
-    input logic                         result_valid_i,
-    input logic                         result_ready_i,
+    input logic                            result_valid_i,
+    input logic                            result_ready_i,
     // verilator lint_off UNUSEDSIGNAL
     // only the flag, fault and rank fields of the token are signed
-    input hd_job_t                      result_job_i,
+    input hd_job_t                         result_job_i,
     // verilator lint_on UNUSEDSIGNAL
-    input hd_peak_t [Cfg.NumAngles-1:0] result_peaks_i,
-    input logic     [  AngleCountW-1:0] result_count_i,
+    input hd_peak_t    [Cfg.NumAngles-1:0] result_peaks_i,
+    input logic        [  AngleCountW-1:0] result_count_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // a build below the largest N and K leaves entries unread
+    input hd_weights_t                     result_weights_i,
+    // verilator lint_on UNUSEDSIGNAL
 
     // outcomes
     output logic mismatch_o,
     output logic skip_o
 );
 
-  localparam int unsigned WordW = 32;
+  localparam int unsigned WordW = ScoreW;
   localparam int unsigned SigWords = 10;
   localparam int unsigned SigFirstBit = 64;
-  localparam int unsigned WordsLeftW = 4;
-  localparam logic [31:0] IntervalReset = 32'd450_000;
-  localparam logic [31:0] CrcInit = 32'hFFFF_FFFF;
+  localparam int unsigned AngleWords = 1 + Cfg.NumCh;
+  localparam int unsigned WeightWords = Cfg.NumAngles * AngleWords;
+  localparam int unsigned MaxWords = SigWords + WeightWords;
+  localparam int unsigned WordsLeftW = $clog2(MaxWords + 1);
+  localparam int unsigned AddrHiW = AxiAddrW - RegDataW;
+  localparam logic [RegDataW-1:0] IntervalReset = RegDataW'(450_000);
+  localparam logic [CrcW-1:0] CrcInit = '1;
 
   // ST_CTRL and ST_STATUS fields
   localparam int unsigned CtrlEnable = 0;
@@ -57,6 +66,10 @@ module hd_safety_st
   localparam int unsigned CtrlCancel = 2;
   localparam int unsigned StatusFaultLsb = 8;
   localparam int unsigned StatusOutcomeLsb = 2;
+
+  // ST_MVDR, to move to the register package with the decode of hd_jobs
+  localparam logic [ApbAddrW-1:0] RegStMvdr = 12'h098;
+  localparam int unsigned MvdrWeights = 31;
 
   typedef enum logic [1:0] {
     OutcomeNone     = 2'd0,
@@ -67,22 +80,24 @@ module hd_safety_st
 
   // setup and timer registers
   logic enable_q;
-  logic [31:0] interval_q;
-  logic [31:0] interval_last_q;
-  logic [31:0] addr_lo_q;
-  logic [7:0] addr_hi_q;
-  logic [31:0] shape_q;
-  logic [31:0] shape2_q;
-  logic [31:0] codebook_q;
-  logic [31:0] exp_sig_q;
+  logic [RegDataW-1:0] interval_q;
+  logic [RegDataW-1:0] interval_last_q;
+  logic [RegDataW-1:0] addr_lo_q;
+  logic [AddrHiW-1:0] addr_hi_q;
+  logic [RegDataW-1:0] shape_q;
+  logic [RegDataW-1:0] shape2_q;
+  logic [RegDataW-1:0] codebook_q;
+  logic [CrcW-1:0] exp_sig_q;
+  logic [LoadFracW-1:0] load_frac_q;
+  logic weights_q;
 
   // state and results
-  logic [31:0] timer_q;
+  logic [RegDataW-1:0] timer_q;
   logic pending_q;
   logic in_flight_q;
-  logic [31:0] last_sig_q;
+  logic [CrcW-1:0] last_sig_q;
   outcome_e outcome_q;
-  logic [7:0] skip_fault_q;
+  logic [FaultCodeW-1:0] skip_fault_q;
   logic [RegCountW-1:0] pass_q;
   logic [RegCountW-1:0] mismatch_q;
   logic [RegCountW-1:0] skip_q;
@@ -97,16 +112,18 @@ module hd_safety_st
   // the tag, ring index, fault and status bytes are not signed
   hd_rec_payload_t payload;
   // verilator lint_on UNUSEDSIGNAL
-  logic [SigWords*WordW-1:0] words_q;
+  logic [WeightWords*WordW-1:0] weight_words;
+  logic sign_weights;
+  logic [MaxWords*WordW-1:0] words_q;
   logic [WordsLeftW-1:0] words_left_q;
-  logic [7:0] fault_q;
+  logic [FaultCodeW-1:0] fault_q;
   logic word_valid_q;
   logic [WordW-1:0] word_q;
   logic word_last_q;
-  logic [31:0] crc_q;
-  logic [31:0] crc_next;
+  logic [CrcW-1:0] crc_q;
+  logic [CrcW-1:0] crc_next;
   logic finish_q;
-  logic [31:0] signature;
+  logic [CrcW-1:0] signature;
   logic poisoned;
 
   // register access
@@ -129,11 +146,15 @@ module hd_safety_st
         refused_o = wdata_i == '0;
       end
       RegStAddrLo: rdata_o = addr_lo_q;
-      RegStAddrHi: rdata_o[7:0] = addr_hi_q;
+      RegStAddrHi: rdata_o[AddrHiW-1:0] = addr_hi_q;
       RegStShape: rdata_o = shape_q;
       RegStShape2: rdata_o = shape2_q;
       RegStCodebook: rdata_o = codebook_q;
       RegStExpSig: rdata_o = exp_sig_q;
+      RegStMvdr: begin
+        rdata_o[LoadFracW-1:0] = load_frac_q;
+        rdata_o[MvdrWeights]   = weights_q;
+      end
       RegStLastSig: begin
         rdata_o = last_sig_q;
         read_only_o = 1'b1;
@@ -141,8 +162,8 @@ module hd_safety_st
       RegStStatus: begin
         rdata_o[0] = pending_q;
         rdata_o[1] = in_flight_q;
-        rdata_o[StatusOutcomeLsb+:2] = outcome_q;
-        rdata_o[StatusFaultLsb+:8] = skip_fault_q;
+        rdata_o[StatusOutcomeLsb+:$bits(outcome_e)] = outcome_q;
+        rdata_o[StatusFaultLsb+:FaultCodeW] = skip_fault_q;
         read_only_o = 1'b1;
       end
       RegStPass: rdata_o = pass_q;
@@ -164,26 +185,32 @@ module hd_safety_st
     if (!rst_ni) begin
       enable_q <= 1'b0;
       interval_q <= IntervalReset;
-      interval_last_q <= IntervalReset - 32'd1;
+      interval_last_q <= IntervalReset - RegDataW'(1);
       addr_lo_q <= '0;
       addr_hi_q <= '0;
       shape_q <= '0;
       shape2_q <= '0;
       codebook_q <= '0;
       exp_sig_q <= '0;
+      load_frac_q <= '0;
+      weights_q <= 1'b0;
     end else if (write_i) begin
       unique case (addr_i)
         RegStCtrl: enable_q <= wdata_i[CtrlEnable];
         RegStInterval: begin
           interval_q <= wdata_i;
-          interval_last_q <= wdata_i - 32'd1;
+          interval_last_q <= wdata_i - RegDataW'(1);
         end
         RegStAddrLo: addr_lo_q <= wdata_i;
-        RegStAddrHi: addr_hi_q <= wdata_i[7:0];
+        RegStAddrHi: addr_hi_q <= wdata_i[AddrHiW-1:0];
         RegStShape: shape_q <= wdata_i;
         RegStShape2: shape2_q <= wdata_i;
         RegStCodebook: codebook_q <= wdata_i;
         RegStExpSig: exp_sig_q <= wdata_i;
+        RegStMvdr: begin
+          load_frac_q <= wdata_i[LoadFracW-1:0];
+          weights_q   <= wdata_i[MvdrWeights];
+        end
         default: ;
       endcase
     end
@@ -214,7 +241,7 @@ module hd_safety_st
     end else if (restart || expiry || !enable_q) begin
       timer_q <= '0;
     end else begin
-      timer_q <= timer_q + 32'd1;
+      timer_q <= timer_q + RegDataW'(1);
     end
   end
 
@@ -235,21 +262,34 @@ module hd_safety_st
   // record payload bytes 8 to 47 as the job would report them
   always_comb begin
     payload = '0;
-    payload.rank = 8'(result_job_i.rank);
-    payload.peak_count = 8'(result_count_i);
+    payload.rank = $bits(payload.rank)'(result_job_i.rank);
+    payload.peak_count = $bits(payload.peak_count)'(result_count_i);
     payload.exponent = result_job_i.exponent;
     for (int p = 0; p < Cfg.NumAngles; p++) begin
-      if (3'(p) < result_count_i) begin
+      if (AngleCountW'(p) < result_count_i) begin
         payload.edge_mask[p] = result_peaks_i[p].edge_flag;
-        payload.peaks[p].index = 16'(result_peaks_i[p].index);
+        payload.peaks[p].index = $bits(payload.peaks[p].index)'(result_peaks_i[p].index);
         payload.peaks[p].offset = result_peaks_i[p].offset;
         payload.peaks[p].score = result_peaks_i[p].score;
       end
     end
   end
 
-  assign score_take  = score_valid_i && score_ready_i && score_self_test_i && in_flight_q;
-  assign result_take = result_valid_i && result_ready_i && result_job_i.self_test && in_flight_q;
+  // weights in record order, an exponent word and the weights of each angle
+  always_comb begin
+    weight_words = '0;
+    for (int unsigned k = 0; k < Cfg.NumAngles; k++) begin
+      weight_words[k*AngleWords*WordW+:WordW] = WordW'(result_weights_i.exponent[k]);
+      for (int unsigned n = 0; n < Cfg.NumCh; n++) begin
+        weight_words[(k*AngleWords+1+n)*WordW+:WordW] = result_weights_i.weight[k][n];
+      end
+    end
+  end
+
+  assign sign_weights = result_job_i.weights && (result_weights_i.status == WeightsOk);
+
+  assign score_take   = score_valid_i && score_ready_i && score_self_test_i && in_flight_q;
+  assign result_take  = result_valid_i && result_ready_i && result_job_i.self_test && in_flight_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -270,8 +310,12 @@ module hd_safety_st
       finish_q <= 1'b0;
     end else begin
       if (result_take) begin
-        words_q <= payload[SigFirstBit+:SigWords*WordW];
+        words_q <= {weight_words, payload[SigFirstBit+:SigWords*WordW]};
         words_left_q <= WordsLeftW'(SigWords);
+        if (sign_weights) begin
+          words_left_q <= WordsLeftW'(SigWords) +
+              WordsLeftW'(result_count_i) * WordsLeftW'(AngleWords);
+        end
         fault_q <= result_job_i.fault;
       end else if (words_left_q != '0) begin
         words_q <= words_q >> WordW;
@@ -285,7 +329,7 @@ module hd_safety_st
   end
 
   hd_crc32 #(
-      .Bytes(4)
+      .Bytes(WordW / 8)
   ) u_crc (
       .crc_i (crc_q),
       .data_i(word_q),
@@ -345,21 +389,16 @@ module hd_safety_st
   always_comb begin
     desc_o = '0;
     desc_o.snap_addr_lo = addr_lo_q;
-    desc_o.snap_addr_hi = 32'(addr_hi_q);
-    desc_o.num_ch = shape_q[7:0];
-    desc_o.num_basis = shape_q[15:8];
-    desc_o.num_angles = shape_q[23:16];
-    desc_o.num_sub = shape_q[31:24];
-    desc_o.num_snap = shape2_q[7:0];
-    desc_o.num_virt = shape2_q[15:8];
-    desc_o.bank = shape2_q[23:16];
-    desc_o.flags = shape2_q[31:24];
-    desc_o.cw_count = codebook_q[15:0];
-    desc_o.thr_frac = codebook_q[31:16];
+    desc_o.snap_addr_hi[AddrHiW-1:0] = addr_hi_q;
+    desc_o.load_frac = load_frac_q;
+    {desc_o.num_sub, desc_o.num_angles, desc_o.num_basis, desc_o.num_ch} = shape_q;
+    {desc_o.flags, desc_o.bank, desc_o.num_virt, desc_o.num_snap} = shape2_q;
+    {desc_o.thr_frac, desc_o.cw_count} = codebook_q;
   end
 
   assign pending_o = pending_q;
   assign busy_o = pending_q || in_flight_q;
+  assign weights_o = weights_q;
   assign mismatch_o = mismatch_event_q;
   assign skip_o = skip_event_q;
 
@@ -382,6 +421,10 @@ module hd_safety_st
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {count_pass, count_mismatch, count_skip}
   ));
+
+  a_signed_angles :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    result_take |-> result_count_i <= AngleCountW'(Cfg.NumAngles));
 
   a_interval_nonzero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) interval_q != '0);
