@@ -836,7 +836,7 @@ module tb;
       end
       for (int i = 0; i < RecBits / 32; i++) data[i*32+:32] = 32'(rnd(32'hFFFF_FFFF) ^ rnd(7));
       sent_record[rec.addr] = data;
-      wr_cmd   <= '{ring: rec.ring, tag: rec.tag, addr: AxiAddrW'(rec.addr)};
+      wr_cmd   <= '{weights: 1'b0, ring: rec.ring, tag: rec.tag, addr: AxiAddrW'(rec.addr)};
       wr_data  <= data;
       wr_valid <= 1'b1;
       do @(negedge clk); while (!wr_ready && !abort);
