@@ -25,7 +25,7 @@ module hd_axi_age
   // to two, which keeps the age exact below twice the counter range and above any bound past it.
   localparam int unsigned EpochW = 2;
   localparam int unsigned AgeW = BusTimeoutW + EpochW;
-  localparam logic [EpochW-1:0] EpochMax = 2'd2;
+  localparam logic [EpochW-1:0] EpochMax = EpochW'(2);
 
   logic [NumEntries-1:0]                  used_q;
   logic [NumEntries-1:0][BusTimeoutW-1:0] stamp_q;
@@ -174,13 +174,23 @@ module hd_axi_age
   a_oldest_exists :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (used_q != '0) |-> (oldest != '0));
 
+  // entries whose timeout was reported since their last start
+  logic [NumEntries-1:0] reported_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reported_q <= '0;
+    end else if (clear_i) begin
+      reported_q <= '0;
+    end else begin
+      if (fire) reported_q[age_idx_q] <= 1'b1;
+      if (start_i) reported_q[start_idx_i] <= 1'b0;
+    end
+  end
+
   a_fire_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    fire |=> !fire || (age_idx_q != $past(
-      age_idx_q
-  )) || $past(
-      start_i
-  ));
+    fire |-> !reported_q[age_idx_q]);
 `endif
 
 endmodule
