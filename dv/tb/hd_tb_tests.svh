@@ -44,8 +44,8 @@ task automatic check_reset_values();
     reg_check(ring_reg(r, OffRecCounter), 32'h0, 32'hFFFF, "REC_COUNTER");
     reg_check(ring_reg(r, OffRingStatus), 32'h4, 32'hF7, "RING_STATUS");
   end
-  reg_check(RegFaultStatus, 32'h0, 32'h1F_FFFF, "FAULT_STATUS");
-  reg_check(RegFaultEnable, 32'h1F_FFFF, 32'h1F_FFFF, "FAULT_ENABLE");
+  reg_check(RegFaultStatus, 32'h0, EverySource, "FAULT_STATUS");
+  reg_check(RegFaultEnable, EverySource, EverySource, "FAULT_ENABLE");
   reg_check(RegFaultClass0, 32'h5545_5555, '1, "FAULT_CLASS0");
   reg_check(RegFaultClass1, 32'h155, 32'h3FF, "FAULT_CLASS1");
   reg_check(RegFaultFirst, 32'h0, 32'h8000_0F1F, "FAULT_FIRST");
@@ -164,8 +164,8 @@ task automatic check_access_rules();
   reg_write(stream_reg(3, OffStreamCtrl), 32'h101);
 
   // write one to clear on an empty status
-  reg_write(RegFaultStatus, 32'h1F_FFFF);
-  reg_check(RegFaultStatus, 32'h0, 32'h1F_FFFF, "FAULT_STATUS");
+  reg_write(RegFaultStatus, EverySource);
+  reg_check(RegFaultStatus, 32'h0, EverySource, "FAULT_STATUS");
   reg_write(RegCalBase + 12'h4, 32'h0000_4000);
 endtask
 
@@ -195,7 +195,7 @@ task automatic test_smoke();
   wait_records(200_000);
   check_rings_done();
   reg_check(RegStatus, 32'h9, 32'hF, "STATUS after the job");
-  reg_check(RegFaultStatus, 32'h0, 32'h1F_FFFF, "FAULT_STATUS after the job");
+  reg_check(RegFaultStatus, 32'h0, EverySource, "FAULT_STATUS after the job");
   reg_check(RegIrqStatus, 32'h1, 32'h10F, "IRQ_STATUS after the job");
 endtask
 
@@ -210,7 +210,7 @@ task automatic test_frame();
   for (int j = 0; j < jobs; j++) submit_scene($urandom_range(3));
   wait_records(20_000 + jobs * 4000);
   check_rings_done();
-  reg_check(RegFaultStatus, 32'h0, 32'h1F_FFFF, "FAULT_STATUS after the frame");
+  reg_check(RegFaultStatus, 32'h0, EverySource, "FAULT_STATUS after the frame");
   reg_check(RegStatus, 32'h9, 32'hF, "STATUS after the frame");
   if (fault_pair != FaultPairIdle) fail("fault pair not idle after the frame");
 endtask
@@ -1261,7 +1261,7 @@ task automatic refused_write(logic [11:0] addr, logic [31:0] data, int bit_index
   reg_write(addr, data, 1'b1);
   repeat (8) @(posedge clk);
   reg_check(RegProgError, 32'(1 << bit_index), 32'h7F, {what, ": PROG_ERROR"});
-  reg_check(RegFaultStatus, 32'(1 << FsProgError), 32'h1F_FFFF, {what, ": FAULT_STATUS"});
+  reg_check(RegFaultStatus, 32'(1 << FsProgError), EverySource, {what, ": FAULT_STATUS"});
   if (fault_pair != FaultPairFault) fail($sformatf("%s: fault pair %b", what, fault_pair));
   reg_write(RegProgError, 32'h7F);
   reg_check(RegProgError, 32'h0, 32'h7F, {what, ": PROG_ERROR after clearing"});

@@ -396,7 +396,7 @@ task automatic first_source_checks();
   alive_strobe[0] <= 1'b0;
   alive_strobe[1] <= 1'b0;
   repeat (10) @(posedge clk);
-  reg_check(RegFaultStatus, 32'(3 << FsAliveStall), 32'h1F_FFFF, "stall and jump in one cycle");
+  reg_check(RegFaultStatus, 32'(3 << FsAliveStall), EverySource, "stall and jump in one cycle");
   reg_check(RegFaultFirst, 32'h8000_0000 | 32'(FsAliveStall), 32'h8000_0F1F,
             "FAULT_FIRST of two sources in one cycle");
 
@@ -406,13 +406,13 @@ task automatic first_source_checks();
   repeat (5) @(posedge clk);
   alive_sampled(1, 8'd22, sample_edge);
   repeat (10) @(posedge clk);
-  reg_check(RegFaultStatus, 32'h7 << FsAliveStall, 32'h1F_FFFF, "early strobe");
+  reg_check(RegFaultStatus, 32'h7 << FsAliveStall, EverySource, "early strobe");
   reg_check(RegFaultFirst, 32'h8000_0000 | 32'(FsAliveStall), 32'h8000_0F1F,
             "FAULT_FIRST after a later source");
   reg_write(RegFaultStatus, 32'(1 << FsAliveJump));
   reg_check(RegFaultFirst, 32'h8000_0000 | 32'(FsAliveStall), 32'h8000_0F1F,
             "FAULT_FIRST after a partial clear");
-  reg_write(RegFaultStatus, 32'h1F_FFFF);
+  reg_write(RegFaultStatus, EverySource);
   reg_check(RegFaultFirst, 32'h0, 32'h8000_0000, "FAULT_FIRST once FAULT_STATUS is zero");
   alive_close(0);
   alive_close(1);
@@ -438,7 +438,7 @@ task automatic test_ctrl_safety();
   reg_write(RegIrqEnable, 32'h100);
 
   // a disabled source moves neither the pair, the interrupt nor the safe state
-  reg_write(RegFaultEnable, 32'h1F_FFFF & ~32'(1 << FsAliveStall));
+  reg_write(RegFaultEnable, EverySource & ~32'(1 << FsAliveStall));
   set_class(FsAliveStall, 2);
   reg_write(RegPoisonRings, 32'h2);
   pair_left_idle = 0;
@@ -457,7 +457,7 @@ task automatic test_ctrl_safety();
   wait_records(100_000);
   alive_close(0);
   reg_write(RegPoisonRings, 32'h0);
-  reg_write(RegFaultEnable, 32'h1F_FFFF);
+  reg_write(RegFaultEnable, EverySource);
   restore_classes();
   clear_all_faults();
 
@@ -468,8 +468,8 @@ task automatic test_ctrl_safety();
   reg_check(RegSafeStatus, 32'h1, 32'h1, "safe state from class 3");
   if (fault_pair != FaultPairFault) fail("class 3: fault pair idle");
   alive_close(0);
-  reg_write(RegFaultStatus, 32'h1F_FFFF & ~32'(1 << FsAliveStall));
-  reg_check(RegFaultStatus, 32'(1 << FsAliveStall), 32'h1F_FFFF, "stall bit left set");
+  reg_write(RegFaultStatus, EverySource & ~32'(1 << FsAliveStall));
+  reg_check(RegFaultStatus, 32'(1 << FsAliveStall), EverySource, "stall bit left set");
   engine_reset_wait("class 3");
   repeat (200) @(posedge clk);
   reg_check(RegSafeStatus, 32'h0, 32'h1, "safe state after the engine reset with the bit set");
@@ -593,7 +593,7 @@ task automatic test_ctrl_alive();
     alive_pulse(s, value, 10);
     repeat (10) @(posedge clk);
     reg_check(alive_reg(s, OffAliveStatus), 32'h5, 32'hF, {what, ": early repeat"});
-    reg_check(RegFaultStatus, 32'h5 << FsAliveStall, 32'h1F_FFFF, {what, ": early repeat sources"});
+    reg_check(RegFaultStatus, 32'h5 << FsAliveStall, EverySource, {what, ": early repeat sources"});
     clear_all_faults();
     alive_pulse(s, value, 30);
     alive_pulse(s, value + 8'd3, 20);
@@ -1019,7 +1019,7 @@ task automatic test_ctrl_engreset();
   reg_write(RegWatchdog, 32'h9000);
   reg_write(RegSkipLimit, 32'h0C);
   reg_write(stream_reg(5, OffStreamCtrl), 32'h103);
-  reg_write(RegFaultEnable, 32'h17_FFFF);
+  reg_write(RegFaultEnable, EverySource & ~32'(1 << FsStSkip));
   reg_write(RegFaultClass1, 32'h154);
   reg_write(RegIrqEnable, 32'h10F);
   reg_write(RegPoisonRings, 32'h8000);
@@ -1104,7 +1104,7 @@ task automatic test_ctrl_engreset();
   reg_check(stream_reg(5, OffStreamCtrl), 32'h103, 32'h1FF, "stream CTRL kept");
   reg_check(stream_reg(6, OffStreamDataId), stream_id(6), '1, "stream DATA_ID kept");
   reg_check(RegCbAddrLo, 32'(cb_addr(1)), '1, "CB_ADDR_LO kept");
-  reg_check(RegFaultEnable, 32'h17_FFFF, 32'h1F_FFFF, "FAULT_ENABLE kept");
+  reg_check(RegFaultEnable, EverySource & ~32'(1 << FsStSkip), EverySource, "FAULT_ENABLE kept");
   reg_check(RegFaultClass1, 32'h154, 32'h3FF, "FAULT_CLASS1 kept");
   reg_check(RegIrqEnable, 32'h10F, 32'h10F, "IRQ_ENABLE kept");
   reg_check(RegPoisonRings, 32'h8000, 32'hFFFF, "POISON_RINGS kept");
@@ -1353,7 +1353,7 @@ task automatic test_ctrl_st_admit();
   st_place(cases.scenes[0]);
   st_program(cases.scenes[0], 0);
   // the expected signature is left at zero, so keep the mismatch off the pair
-  reg_write(RegFaultEnable, 32'h1F_FFFF & ~32'(1 << FsStMismatch));
+  reg_write(RegFaultEnable, EverySource & ~32'(1 << FsStMismatch));
 
   // checked descriptors on every ring and a pending self-test meet when admission opens
   reg_write(RegCtrl, 32'h0);

@@ -231,7 +231,7 @@ task automatic format_ignored();
   snap_edit.flags = 32'h0000_0100;
   place_edited(3, desc, scene, FaultNone, desc_edit, snap_edit, 0, 24'hFFFFFF);
   data_wait("ignored fields");
-  reg_check(RegFaultStatus, 32'h0, 32'h1F_FFFF, "FAULT_STATUS after objects with ignored fields");
+  reg_check(RegFaultStatus, 32'h0, EverySource, "FAULT_STATUS after objects with ignored fields");
 endtask
 
 // bytes of the header changed after the crc was computed

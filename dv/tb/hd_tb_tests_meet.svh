@@ -1211,7 +1211,7 @@ task automatic test_meet_st_engreset();
   consumer_run = 0;
   st_place(cases.scenes[0]);
   st_program(cases.scenes[0], 0);
-  reg_write(RegFaultEnable, 32'h1F_FFFF & ~32'(1 << FsStMismatch));
+  reg_write(RegFaultEnable, EverySource & ~32'(1 << FsStMismatch));
 
   // a busy self-test refuses the write during the drain, and is dropped by it
   mem.latency_min = 3000;
@@ -1244,7 +1244,7 @@ task automatic test_meet_st_engreset();
   mem.latency_min = 100;
   mem.latency_max = 400;
   reg_write(RegProgError, 32'h7F);
-  reg_write(RegFaultEnable, 32'h1F_FFFF);
+  reg_write(RegFaultEnable, EverySource);
   clear_faults();
   recover_after_reset(0);
   wait_records(200_000);

@@ -2,7 +2,6 @@
 localparam longint unsigned StObjectAddr = 64'h0900_0000;
 localparam int unsigned WordsPerCodeword = Cfg.NumCh / Cfg.MatchElems;
 localparam int unsigned WordDataBits = 32 * Cfg.MatchElems;
-localparam logic [31:0] AllSources = 32'((1 << NumFaultSrc) - 1);
 
 hd_bank_model banks;
 hd_selftest_model selftest;
@@ -354,7 +353,7 @@ task automatic test_reload();
   if (order_records == 0) fail("no record write seen by the order check");
   check_bank_jobs(0);
   check_rings_done();
-  reg_check(RegFaultStatus, 32'h0, AllSources & ~32'(1 << FsEccCorr), "no fault left");
+  reg_check(RegFaultStatus, 32'h0, EverySource & ~32'(1 << FsEccCorr), "no fault left");
 endtask
 
 // self-test registers
@@ -839,7 +838,7 @@ task automatic test_selftest();
   order_check = 0;
   if (order_records == 0) fail("no record write seen by the order check");
   check_rings_done();
-  reg_check(RegFaultStatus, 32'h0, AllSources, "no fault left");
+  reg_check(RegFaultStatus, 32'h0, EverySource, "no fault left");
 endtask
 
 // self-test cost at the reference interval
