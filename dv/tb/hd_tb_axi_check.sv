@@ -23,7 +23,7 @@ module hd_tb_axi_check #(
   typedef struct {
     logic [3:0] id;
     longint unsigned start;
-  } read_start_t;
+  } start_t;
 
   // cycles since time zero, the same count as the tests keep
   longint unsigned cycle = 0;
@@ -70,8 +70,9 @@ module hd_tb_axi_check #(
   longint unsigned ar_since = 0;
   longint unsigned aw_since = 0;
   bit w_presented = 0;
-  read_start_t read_starts[$];
-  longint unsigned aw_starts[$];
+  start_t read_starts[$];
+  // W bursts follow their AWs in order, so entry i of both queues is one write
+  start_t aw_starts[$];
   longint unsigned w_starts[$];
 
   // safe state as the tests track it
@@ -108,7 +109,7 @@ module hd_tb_axi_check #(
 
   function automatic longint unsigned oldest_write_start();
     longint unsigned start = Never;
-    if (aw_starts.size() > 0) start = aw_starts[0];
+    if (aw_starts.size() > 0) start = aw_starts[0].start;
     else if (req_i.aw_valid) start = aw_since;
     if (w_starts.size() > 0 && w_starts[0] < start) start = w_starts[0];
     return start;
@@ -160,7 +161,7 @@ module hd_tb_axi_check #(
 
       // reads
       if (ar_done) begin
-        automatic read_start_t entry;
+        automatic start_t entry;
         entry.id = req_i.ar.id;
         entry.start = ar_since;
         read_starts.push_back(entry);
@@ -183,8 +184,11 @@ module hd_tb_axi_check #(
 
       // write bursts against their addresses
       if (aw_done) begin
+        automatic start_t entry;
+        entry.id = req_i.aw.id;
+        entry.start = aw_since;
         aw_lengths.push_back(req_i.aw.len + 1);
-        aw_starts.push_back(aw_since);
+        aw_starts.push_back(entry);
         writes_outstanding++;
         aw_accepted++;
       end
@@ -205,10 +209,16 @@ module hd_tb_axi_check #(
         if (expected != seen)
           fail($sformatf("AW of %0d beats got a W burst of %0d", expected, seen));
       end
+      // B returns in order within an ID only, so it ends the oldest write of its ID
       if (b_done && writes_outstanding > 0) begin
         writes_outstanding--;
-        if (aw_starts.size() > 0) void'(aw_starts.pop_front());
-        if (w_starts.size() > 0) void'(w_starts.pop_front());
+        foreach (aw_starts[i]) begin
+          if (aw_starts[i].id == rsp_i.b_id) begin
+            aw_starts.delete(i);
+            if (i < w_starts.size()) w_starts.delete(i);
+            break;
+          end
+        end
       end
 
       // The pair leaves idle one cycle after the safe state begins, so the cycle before the
