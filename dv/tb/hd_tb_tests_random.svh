@@ -1607,11 +1607,9 @@ task automatic random_run(bit full);
   begin
     int tally[int];
     string line = "";
-    for (int r = 0; r < 4; r++) begin
-      foreach (random_jobs[r][i]) begin
-        int code = int'(random_jobs[r][i].fault);
-        tally[code] = tally.exists(code) ? tally[code] + 1 : 1;
-      end
+    foreach (random_jobs[r, i]) begin
+      int code = int'(random_jobs[r][i].fault);
+      tally[code] = tally.exists(code) ? tally[code] + 1 : 1;
     end
     foreach (tally[code]) line = {line, $sformatf(" %02x:%0d", code, tally[code])};
     $display("random: records by fault code%s", line);

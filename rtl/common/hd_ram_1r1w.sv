@@ -13,10 +13,11 @@ module hd_ram_1r1w #(
 );
 
 `ifndef SYNTHESIS
-  // behavioral model, one cycle read latency, read before write on a collision
+  // Behavioral model, one cycle read latency, read before write on a collision. The testbench
+  // backdoor writes the array too, so the model is a plain always block rather than always_ff.
   logic [Width-1:0] mem_q[Words];
 
-  always_ff @(posedge clk_i) begin
+  always @(posedge clk_i) begin
     if (we_i) begin
       mem_q[waddr_i] <= wdata_i;
     end

@@ -12,10 +12,11 @@ module hd_ram_sp #(
 );
 
 `ifndef SYNTHESIS
-  // behavioral model, one cycle read latency
+  // Behavioral model, one cycle read latency. The testbench backdoor writes the array too, so
+  // the model is a plain always block rather than always_ff.
   logic [Width-1:0] mem_q[Words];
 
-  always_ff @(posedge clk_i) begin
+  always @(posedge clk_i) begin
     if (en_i) begin
       if (we_i) begin
         mem_q[addr_i] <= wdata_i;
