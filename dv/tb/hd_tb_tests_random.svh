@@ -1608,9 +1608,12 @@ task automatic random_run(bit full);
     int tally[int];
     string line = "";
     for (int r = 0; r < 4; r++) begin
-      foreach (random_jobs[r][i]) begin
-        int code = int'(random_jobs[r][i].fault);
-        tally[code] = tally.exists(code) ? tally[code] + 1 : 1;
+      int i;
+      if (random_jobs[r].first(i)) begin
+        do begin
+          int code = int'(random_jobs[r][i].fault);
+          tally[code] = tally.exists(code) ? tally[code] + 1 : 1;
+        end while (random_jobs[r].next(i));
       end
     end
     foreach (tally[code]) line = {line, $sformatf(" %02x:%0d", code, tally[code])};
