@@ -563,3 +563,119 @@ neighbour lies below the score error. The one of seed 1 recurs with only the
 QR quantized, and the one of seed 5 needs both the basis rounding and the
 array. No miss involves the rank floor, and no kept column has r_kk below four
 times the floor.
+
+MVDR weights
+~~~~~~~~~~~~
+
+The weights chain rounds at the points below, and every other operation is
+exact. hd_cov forms twice R_l, because the forward-backward sum of the basis
+path is kept without its halving. The trace of R_fb is the trace of the
+accumulators, so the loading added to twice R_fb is 2d with
+d = (T x load_frac) >> 16.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Unit
+     - Quantization
+   * - hd_cov
+     - The entries of twice R_fb (41 bits), the trace T (43 bits) and d are
+       exact. The matrix is shifted so that the leading one of its largest
+       diagonal entry lies at bit 22, the basis bit, and a right shift rounds
+       to nearest. The result saturates to plus or minus 2^26 - 1, which a
+       positive semidefinite matrix never reaches.
+   * - hd_qr
+     - The MVDR pass rounds as the basis pass does. U and Q^H leave at the
+       27-bit word, and a unit row of Q^H has norm 2^24.
+   * - hd_mvdr
+     - See the formats below. The weights are rounded to nearest once, from
+       exact products.
+
+hd_mvdr computes y = Q^H a, solves U z = y from the last row up, forms
+d = a^H z and c = conj(d) / abs(d)^2, and multiplies every z_n by c. Its
+formats are given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Quantity
+     - Format
+   * - y
+     - 40-bit integer. Each of the four real products of an element is
+       truncated by 8 bits before the sum.
+   * - z
+     - 18-bit mantissa pair with a shared 10-bit exponent per element. A zero
+       has the lowest exponent, a smaller exponent flushes to zero and a
+       larger one saturates.
+   * - Row sums
+     - 40-bit accumulator per row of the back substitution and for d. Its LSB
+       lies 34 bits below the largest bound of the row's addends (2^43 for
+       u times z, 2^33 for conj(a) times z, 2^b for a y of bit length b),
+       and every addend is truncated to that LSB on its own.
+   * - Reciprocals
+     - 18-bit quotients of the restoring divider, for u_kk and abs(d)^2. The
+       divisor is normalized to its leading one, so the quotient of a value
+       v of bit length n is floor(2^(17 + n) / v), truncated. A power of two
+       and zero saturate the quotient to all ones.
+   * - s, d, c
+     - 18-bit mantissas, truncated when normalized.
+   * - w
+     - 16-bit I and Q with one exponent E per angle, the smallest in -128 to
+       127 that keeps every rounded part within plus or minus 32767. A half
+       rounds upward, so 32767.5 moves E up and -32767.5 does not. A vector
+       with d = 0 has E = -128 and zero weights.
+
+z needs an exponent per element because z = 2^24 R_l^-1 a spans the
+condition number of R_l, up to 2^16 at a load_frac of one and without a
+bound at load_frac = 0. A fixed-point z would need about 16 more bits at a
+load_frac of one, and no width would do without loading. Truncating
+each addend to the row's frame makes the sum independent of the order in
+which the MAC lanes add. The 18-bit mantissas keep every multiplication within
+one 27 x 18 multiplier (Q^H times a, u times z, s times a reciprocal, z times
+c) and every sum within a 40-bit adder. The errors of hd_mvdr stay well below
+those of the matrix and QR words, so a wider mantissa would not change the
+result.
+
+The budget below compares the emulation with the floating-point model
+(scipy.linalg.qr of R_l and a triangular solve, w = z / (a^H z)) on the
+scenes of the accuracy runs at seed 1, 2,000 of each build at N = 16, Kb = 8,
+K = 4, L = 32 (large) and N = 8, Kb = 4, K = 3, L = 16 (small), with the
+codewords at the emulation's peak indices. load_frac is drawn per scene,
+log-uniform over 1 to 4,096, and the same scenes then run at load_frac = 0.
+Each stage row solves in floating point from that stage's output: the
+rounded matrix, then U and Q^H of the MVDR pass, then the weights of hd_mvdr.
+The error is the norm of the difference over the model's norm.
+
+The rows give the rms and the largest relative error in percent, then the
+targets' figures. No vector is singular and every scene has peaks.
+
+=========================  ===============  ===============  ===============  ===============
+Figure                     Large, 1-4,096   Large, 0         Small, 1-4,096   Small, 0
+=========================  ===============  ===============  ===============  ===============
+R_l word (%)               0.0071 / 0.082   0.029 / 0.18     0.0057 / 0.055   0.017 / 0.21
+QR words (%)               0.027 / 0.23     0.11 / 0.63      0.016 / 0.13     0.050 / 0.54
+hd_mvdr, whole chain (%)   0.027 / 0.23     0.11 / 0.63      0.017 / 0.14     0.050 / 0.54
+hd_mvdr against QR (%)     0.0038 / 0.016   0.0056 / 0.025   0.0043 / 0.021   0.0067 / 0.034
+Vectors within 1%          8,000 of 8,000   8,000 of 8,000   6,000 of 6,000   6,000 of 6,000
+Worst abs(w^H a - 1)       0.093%           0.16%            0.074%           0.14%
+=========================  ===============  ===============  ===============  ===============
+
+The 27-bit matrix and QR words suffice. With loading the whole chain stays
+below a quarter of the 1% target, and the QR words contribute most of it. The
+row "hd_mvdr against QR" compares hd_mvdr with an exact solve from the same U
+and Q^H, and lies four to twenty times below the chain's error. Without
+loading the error grows three- to fourfold and still meets the 1% figure on
+these scenes, which have twice as many snapshots as channels. An all-zero
+channel without loading makes R_l singular, which hd_mvdr reports.
+
+No make target produces these figures. They come from these commands, run by
+hand::
+
+   python3 dv/scripts/hd_mvdr.py budget --build large --scenes 2000 --seed 1 --jobs 3
+   python3 dv/scripts/hd_mvdr.py budget --build small --scenes 2000 --seed 1 --jobs 3
+
+The same script writes the expected weights of a scene file for the top-level
+tests (``expect``, with the jobs' load_frac values) and the cases of the
+hd_mvdr unit test (``vectors``), both from the emulation.
