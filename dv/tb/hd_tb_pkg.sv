@@ -380,6 +380,104 @@ package hd_tb_pkg;
     endfunction
   endclass
 
+  // expected result of one weights job, from the emulation
+  class hd_weights_entry;
+    string source;
+    int scene, num_ch, num_basis, num_sub, fb_en;
+    int load_frac;
+    int status, rank, peak_count;
+    int peak_index[4], peak_offset[4], peak_edge[4];
+    // record bytes from 64 on, Kmax blocks of one exponent word and Nmax weights
+    logic [31:0] words[$];
+    // the float model's weights of the reported angles, angle-major
+    real float_re[$];
+    real float_im[$];
+  endclass
+
+  class hd_weights_file;
+    int max_angles, max_ch;
+    hd_weights_entry entries[string];
+    hd_weights_entry by_scene[string][$];
+
+    function automatic string key(string source, int scene, int num_ch, int num_basis, int num_sub,
+                                  int fb_en, int load_frac);
+      return $sformatf("%s/%0d/%0d/%0d/%0d/%0d/%0d", source, scene, num_ch, num_basis, num_sub,
+                       fb_en, load_frac);
+    endfunction
+
+    function automatic int load(string path);
+      int fd = $fopen(path, "r");
+      string keyword;
+      if (fd == 0) begin
+        fail($sformatf("cannot open weights file %s", path));
+        return 0;
+      end
+      while ($fscanf(
+          fd, "%s", keyword
+      ) == 1) begin
+        if (keyword == "wbuild") begin
+          void'($fscanf(fd, "%s %d %d", keyword, max_angles, max_ch));
+        end else if (keyword == "weights") begin
+          hd_weights_entry entry = new();
+          logic [31:0] word;
+          real value;
+          void'($fscanf(
+              fd,
+              "%s %d %d %d %d %d %d %d %d %d",
+              entry.source,
+              entry.scene,
+              entry.num_ch,
+              entry.num_basis,
+              entry.num_sub,
+              entry.fb_en,
+              entry.load_frac,
+              entry.status,
+              entry.rank,
+              entry.peak_count
+          ));
+          for (int p = 0; p < 4; p++) begin
+            void'($fscanf(fd, "%d %d %d", entry.peak_index[p], entry.peak_offset[p],
+                          entry.peak_edge[p]));
+          end
+          for (int i = 0; i < max_angles * (max_ch + 1); i++) begin
+            void'($fscanf(fd, "%h", word));
+            entry.words.push_back(word);
+          end
+          void'($fscanf(fd, "%s", keyword));
+          if (keyword != "float") begin
+            fail($sformatf("weights file %s: %s where float was expected", path, keyword));
+            break;
+          end
+          for (int i = 0; i < entry.peak_count * entry.num_ch; i++) begin
+            void'($fscanf(fd, "%f", value));
+            entry.float_re.push_back(value);
+            void'($fscanf(fd, "%f", value));
+            entry.float_im.push_back(value);
+          end
+          entries[key(entry.source, entry.scene, entry.num_ch, entry.num_basis, entry.num_sub,
+                      entry.fb_en, entry.load_frac)] = entry;
+          by_scene[$sformatf("%s/%0d", entry.source, entry.scene)].push_back(entry);
+        end else begin
+          fail($sformatf("weights file %s: unexpected word %s", path, keyword));
+          break;
+        end
+      end
+      $fclose(fd);
+      return entries.size();
+    endfunction
+
+    // a job whose expectation is missing cannot be checked, so the lookup fails the test
+    function automatic hd_weights_entry find(string source, int scene, int num_ch, int num_basis,
+                                             int num_sub, int fb_en, int load_frac);
+      string name = key(source, scene, num_ch, num_basis, num_sub, fb_en, load_frac);
+      if (!entries.exists(name)) begin
+        fail($sformatf("no expected weights for job %s", name));
+        return null;
+      end
+      return entries[name];
+    endfunction
+  endclass
+
   // what one job must produce
   class hd_expect;
     int ring;
@@ -392,6 +490,8 @@ package hd_tb_pkg;
     int num_basis = 0;
     int num_angles = 0;
     int cw_count = 0;
+    // weights of a job of a weights ring, null where only the record's structure is checked
+    hd_weights_entry wexp;
   endclass
 
   class hd_ring_model;
@@ -406,13 +506,20 @@ package hd_tb_pkg;
     int rewrites_allowed = 0;
     // indices that run again after a recovery and may rewrite their record once
     bit redo[int];
+    // long records in slots of slot_bytes, whose base ignores CPL_BASE bits below the slot
+    bit weights = 0;
+    int slot_bytes = 64;
 
     function new(int ring);
       this.ring = ring;
     endfunction
 
+    function automatic longint unsigned slot_base();
+      return cpl_base & ~(longint'(slot_bytes) - 1);
+    endfunction
+
     function automatic bit owns(longint unsigned addr);
-      return addr >= cpl_base && addr < cpl_base + 64 * (longint'(1) << size_log2);
+      return addr >= slot_base() && addr < slot_base() + slot_bytes * (longint'(1) << size_log2);
     endfunction
   endclass
 
@@ -425,8 +532,24 @@ package hd_tb_pkg;
     int matched_peaks = 0;
     int offsets_within = 0;
 
+    // build limits of the weights record, and the stored codewords that steer each weight vector
+    int max_angles = 0;
+    int max_ch = 0;
+    logic [31:0] codebook[$];
+    int cb_nmax = 0;
+    int weight_records = 0;
+    int weight_vectors = 0;
+    int weights_within = 0;
+    real worst_relative = 0.0;
+    real worst_distortion = 0.0;
+    real sum_relative = 0.0;
+
     function new();
       for (int r = 0; r < 4; r++) rings[r] = new(r);
+    endfunction
+
+    function automatic int record_bytes(int ring_number);
+      return rings[ring_number].weights ? 64 + 4 * max_angles * (max_ch + 1) : 64;
     endfunction
 
     function automatic void expect_job(hd_expect job);
@@ -462,13 +585,18 @@ package hd_tb_pkg;
       if (get_le(data, 0, 4) !== ring.rec_data_id) begin
         fail($sformatf("record at %010x: data id %08x", addr, get_le(data, 0, 4)));
       end
-      if (get_le(data, 6, 2) !== 32'd48) fail($sformatf("record at %010x: length", addr));
+      if (data.size() != record_bytes(ring_number)) begin
+        fail($sformatf("record at %010x: %0d bytes", addr, data.size()));
+        return;
+      end
+      if (get_le(data, 6, 2) !== 32'(record_bytes(ring_number) - 16))
+        fail($sformatf("record at %010x: length %0d", addr, get_le(data, 6, 2)));
       if (get_le(data, 8, 4) !== 32'(ring_number)) fail($sformatf("record at %010x: flags", addr));
 
       index   = 16'(get_le(data, 20, 2));
       counter = 16'(get_le(data, 4, 2));
       where   = $sformatf("ring %0d index %0d", ring_number, index);
-      if (64'(index & 16'((1 << ring.size_log2) - 1)) * 64 + ring.cpl_base != addr) begin
+      if (64'(index & 16'((1 << ring.size_log2) - 1)) * ring.slot_bytes + ring.slot_base() != addr) begin
         fail($sformatf("%s: written to slot address %010x", where, addr));
       end
       if (!ring.expected.exists(int'(index))) begin
@@ -519,11 +647,159 @@ package hd_tb_pkg;
         for (int i = 32; i < 64; i++)
         if (data[i] != 0) fail($sformatf("%s: peak byte %0d of a faulted record", where, i));
         if (status[0]) fail($sformatf("%s: low rank on a faulted record", where));
+        if (status[3:2] != 0) fail($sformatf("%s: weight status on a faulted record", where));
+        for (int i = 64; i < data.size(); i++) begin
+          if (data[i] != 0) begin
+            fail($sformatf("%s: weights byte %0d of a faulted record", where, i));
+            break;
+          end
+        end
         return;
       end
+      if (!ring.weights && status[3:2] != 0)
+        fail($sformatf("%s: weight status %0d in a ring without WEIGHTS", where, status[3:2]));
+      if (ring.weights) check_weights(job, data, where);
       if (job.scene != null) check_estimate(job, data, where);
       else if (job.num_basis > 0)
         check_shape(data, job.num_basis, job.num_angles, job.cw_count, where);
+    endfunction
+
+    function automatic real weight_part(logic [15:0] part, int exponent);
+      return real'($signed(part)) * (2.0 ** exponent);
+    endfunction
+
+    // The weights block against the record's own angles, then bit for bit against the emulation
+    // and, for the accuracy figures, against the float model.
+    function automatic void check_weights(hd_expect job, const ref bytes_t data,
+                                          input string where);
+      hd_weights_entry entry = job.wexp;
+      int count = data[25];
+      logic [1:0] wstatus = data[23][3:2];
+      int block = 4 * (max_ch + 1);
+      int differ = 0;
+
+      weight_records++;
+      if (wstatus == 2'd3) fail($sformatf("%s: weight status 3", where));
+      if (count == 0 && wstatus != WeightsNone)
+        fail($sformatf("%s: weight status %0d without peaks", where, wstatus));
+      if (count > 0 && wstatus == WeightsNone)
+        fail($sformatf("%s: weight status none with %0d peaks", where, count));
+      for (int k = 0; k < max_angles; k++) begin
+        int first = 64 + block * k;
+        bit zero_block = wstatus != WeightsOk || k >= count;
+        if (get_le(data, first, 4) & 32'hFFFF_FF00)
+          fail($sformatf("%s: exponent word of angle %0d has bits above 7:0", where, k));
+        for (int i = first; i < first + block; i++) begin
+          if (zero_block && data[i] != 0) begin
+            fail($sformatf("%s: byte %0d of angle %0d not zero", where, i, k));
+            break;
+          end
+        end
+        if (entry != null && !zero_block) begin
+          for (int n = entry.num_ch; n < max_ch; n++) begin
+            if (get_le(data, first + 4 + 4 * n, 4) != 0)
+              fail($sformatf("%s: weight %0d of angle %0d beyond N", where, n, k));
+          end
+        end
+      end
+      if (entry == null) return;
+
+      // the angles that the weights steer to, bit for bit
+      if (data[24] != entry.rank) fail($sformatf("%s: rank %0d, emulation %0d", where, data[24],
+                                                 entry.rank));
+      if (count != entry.peak_count)
+        fail($sformatf("%s: %0d peaks, emulation %0d", where, count, entry.peak_count));
+      for (int p = 0; p < 4; p++) begin
+        int index = int'(get_le(data, 32 + 8 * p, 2));
+        int offset = int'($signed(16'(get_le(data, 34 + 8 * p, 2))));
+        if (index != entry.peak_index[p] || offset != entry.peak_offset[p] ||
+            data[27][p] != entry.peak_edge[p][0]) begin
+          fail($sformatf(
+               "%s: peak %0d at %0d offset %0d, emulation %0d offset %0d",
+               where,
+               p,
+               index,
+               offset,
+               entry.peak_index[p],
+               entry.peak_offset[p]
+               ));
+        end
+      end
+      if (wstatus != entry.status)
+        fail($sformatf("%s: weight status %0d, emulation %0d", where, wstatus, entry.status));
+      foreach (entry.words[i]) begin
+        logic [31:0] seen = get_le(data, 64 + 4 * i, 4);
+        if (seen !== entry.words[i]) begin
+          if (differ == 0) begin
+            fail($sformatf(
+                 "%s: weights word %0d (angle %0d, slot %0d) %08x, emulation %08x",
+                 where,
+                 i,
+                 i / (max_ch + 1),
+                 i % (max_ch + 1),
+                 seen,
+                 entry.words[i]
+                 ));
+          end
+          differ++;
+        end
+      end
+      if (differ > 1) fail($sformatf("%s: %0d weights words differ in all", where, differ));
+      if (wstatus != WeightsOk) return;
+
+      // float model and distortionless response of every vector
+      for (int k = 0; k < count && k < entry.peak_count; k++) begin
+        int first = 64 + block * k;
+        int exponent = int'($signed(data[first]));
+        int index = int'(get_le(data, 32 + 8 * k, 2));
+        real gain_re = 0.0, gain_im = 0.0, error = 0.0, norm = 0.0, relative, distortion;
+        for (int n = 0; n < entry.num_ch; n++) begin
+          logic [31:0] word = get_le(data, first + 4 + 4 * n, 4);
+          logic [31:0] steer = codebook[index*cb_nmax+n];
+          real w_re = weight_part(word[15:0], exponent);
+          real w_im = weight_part(word[31:16], exponent);
+          real a_re = real'($signed(steer[15:0]));
+          real a_im = real'($signed(steer[31:16]));
+          real f_re = entry.float_re[k*entry.num_ch+n];
+          real f_im = entry.float_im[k*entry.num_ch+n];
+          gain_re += w_re * a_re + w_im * a_im;
+          gain_im += w_re * a_im - w_im * a_re;
+          error += (w_re - f_re) ** 2 + (w_im - f_im) ** 2;
+          norm += f_re ** 2 + f_im ** 2;
+        end
+        relative = norm > 0.0 ? $sqrt(error / norm) : 1.0;
+        distortion = $sqrt((gain_re - 1.0) ** 2 + gain_im ** 2);
+        weight_vectors++;
+        sum_relative += relative;
+        if (relative <= 0.01) weights_within++;
+        if (relative > worst_relative) worst_relative = relative;
+        if (distortion > worst_distortion) worst_distortion = distortion;
+        if (distortion > 0.01) begin
+          fail($sformatf("%s: angle %0d has |w^H a - 1| = %.5f", where, k, distortion));
+        end
+      end
+    endfunction
+
+    function automatic void check_weights_accuracy(bit judge, bit report);
+      real rate = weight_vectors > 0 ? 100.0 * weights_within / weight_vectors : 0.0;
+      if (!report && weight_records == 0) return;
+      $display("accuracy: %0d weights records, %0d weight vectors against the float model",
+               weight_records, weight_vectors);
+      if (weight_vectors > 0) begin
+        $display(
+            "accuracy: %0d of %0d weight vectors within 1%% (%.2f%%, target 99%%), mean %.5f, worst %.5f",
+            weights_within, weight_vectors, rate, sum_relative / weight_vectors, worst_relative);
+        $display("accuracy: worst |w^H a - 1| %.6f (target 0.01)", worst_distortion);
+      end
+      if (!judge) return;
+      if (weight_vectors == 0) fail("no weight vector compared with the float model");
+      if ((weight_vectors - weights_within) * 100 > weight_vectors) begin
+        fail($sformatf(
+             "%0d of %0d weight vectors beyond 1%% of the float model",
+             weight_vectors - weights_within,
+             weight_vectors
+             ));
+      end
     endfunction
 
     // record structure of a job that ran

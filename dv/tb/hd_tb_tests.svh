@@ -393,9 +393,11 @@ task automatic recover_ring(int ring, int priority_level = 0);
   hd_ring_model state = model.rings[ring];
   logic [15:0] index = host_cons[ring];
   logic [15:0] counter = 16'(state.first_counter + (index - state.first_index));
+  logic [31:0] weights = 32'(state.weights) << RingCtrlWeights;
   forever begin
-    longint unsigned addr = cpl_base(ring) + 64 * longint'(index % (1 << ring_size_log2[ring]));
-    bytes_t record = mem.read_bytes(addr, 64);
+    longint unsigned addr = state.slot_base() +
+        longint'(state.slot_bytes) * longint'(index % (1 << ring_size_log2[ring]));
+    bytes_t record = mem.read_bytes(addr, model.record_bytes(ring));
     bytes_t zeroed = record;
     logic [31:0] crc = get_le(record, 12, 4);
     put_le(zeroed, 12, 32'h0, 4);
@@ -407,7 +409,7 @@ task automatic recover_ring(int ring, int priority_level = 0);
   end
   $display("ring %0d resumes at index %0d, counter %0d", ring, index, counter);
   state.rewrites_allowed = 1;
-  reg_write(ring_reg(ring, OffRingCtrl), 32'h0);
+  reg_write(ring_reg(ring, OffRingCtrl), weights);
   reg_write(ring_reg(ring, OffDescCons), 32'(index));
   reg_write(ring_reg(ring, OffRecCounter), 32'(counter));
   reg_write(ring_reg(ring, OffCplHostCons), 32'(index));
@@ -415,7 +417,7 @@ task automatic recover_ring(int ring, int priority_level = 0);
   reg_write(stream_reg(StreamDesc0 + ring, OffStreamCtrl), 32'h8000_0101);
   reg_write(stream_reg(StreamSnap0 + ring, OffStreamCtrl), 32'h8000_0101);
   reg_write(ring_reg(ring, OffDescProd), 32'(desc_prod[ring]));
-  reg_write(ring_reg(ring, OffRingCtrl), 32'(priority_level << 4) | 32'h1);
+  reg_write(ring_reg(ring, OffRingCtrl), weights | 32'(priority_level << 4) | 32'h1);
 endtask
 
 task automatic test_slverr();

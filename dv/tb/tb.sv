@@ -30,6 +30,9 @@ module tb;
   localparam logic [31:0] EverySource = 32'h3F_FFFF;
 
   localparam int unsigned BusBytes = Cfg.AxiDataW / 8;
+  localparam int unsigned LongRecordBeats = 11;
+  localparam int unsigned LongRecordBytes = 64 + 4 * Cfg.NumAngles * (Cfg.NumCh + 1);
+  localparam int unsigned LongSlotBytes = Cfg.NumCh == 16 ? 512 : 256;
   localparam int unsigned CodebookBytes = Cfg.BankCodewords * Cfg.NumCh * 4;
 
 
@@ -370,6 +373,7 @@ module tb;
   bit measure_latency = 0;
   longint unsigned record_cycles[$];
   longint unsigned worst_latency = 0;
+  longint unsigned worst_ring_latency[4] = '{0, 0, 0, 0};
 
   initial begin
     forever begin
@@ -387,18 +391,29 @@ module tb;
     int owner = -1;
     int record_index = int'(get_le(data, 20, 2));
     bit fresh;
+    int burst_bytes = 64;
     mem.records_cycle = mem.records[0].cycle;
     void'(mem.records.pop_front());
-    if (data.size() != 64) begin
-      fail($sformatf("write of %0d bytes to %010x", data.size(), addr));
+    if (model != null && model.max_ch == 0) begin
+      model.max_angles = Cfg.NumAngles;
+      model.max_ch = Cfg.NumCh;
+      model.codebook = cases.codebook;
+      model.cb_nmax = cases.cb_nmax;
+    end
+    if (model != null) for (int r = 0; r < 4; r++) if (model.rings[r].owns(addr)) owner = r;
+
+    // a weights record fills its last beat with bytes that its crc does not cover
+    if (owner >= 0 && model.rings[owner].weights) burst_bytes = LongRecordBeats * BusBytes;
+    if (data.size() != burst_bytes) begin
+      fail($sformatf("write of %0d bytes to %010x, expected %0d", data.size(), addr, burst_bytes));
       return;
     end
+    if (owner >= 0) data = data[0:model.record_bytes(owner)-1];
     if (resp != AxiRespOkay) begin
       write_errors_seen++;
       return;
     end
     if (model == null) return;
-    for (int r = 0; r < 4; r++) if (model.rings[r].owns(addr)) owner = r;
     fresh = owner >= 0 && !model.rings[owner].accepted.exists(record_index);
     for (int r = 0; r < 4; r++) begin
       int index = int'(get_le(data, 20, 2));
@@ -413,6 +428,12 @@ module tb;
             ) && mem.records_cycle > mem.beat_cycle[beat] &&
                 mem.records_cycle - mem.beat_cycle[beat] > worst_latency) begin
           worst_latency = mem.records_cycle - mem.beat_cycle[beat];
+        end
+        if (mem.beat_cycle.exists(
+                beat
+            ) && mem.records_cycle > mem.beat_cycle[beat] &&
+                mem.records_cycle - mem.beat_cycle[beat] > worst_ring_latency[r]) begin
+          worst_ring_latency[r] = mem.records_cycle - mem.beat_cycle[beat];
         end
       end
     end
@@ -500,7 +521,10 @@ module tb;
   // every submission runs through one worker to keep the generated model small
   hd_submit_request submit_queue[$];
   hd_scene submit_scenes[$];
+  hd_weights_entry submit_expect[$];
   bit submit_busy = 0;
+  // expectation of the next submission's weights, taken by submit
+  hd_weights_entry next_weights = null;
 
   task automatic submit(int ring, hd_desc_t desc, hd_scene scene, logic [7:0] expect_fault,
                         corrupt_e desc_corrupt = CorruptNone, corrupt_e snap_corrupt = CorruptNone,
@@ -518,6 +542,8 @@ module tb;
     request.snap_misalign = snap_misalign;
     submit_queue.push_back(request);
     submit_scenes.push_back(scene);
+    submit_expect.push_back(next_weights);
+    next_weights = null;
     wait (submit_queue.size() == 0 && !submit_busy);
   endtask
 
@@ -528,9 +554,10 @@ module tb;
       begin
         automatic hd_submit_request request = submit_queue.pop_front();
         automatic hd_scene scene = submit_scenes.pop_front();
+        automatic hd_weights_entry weights = submit_expect.pop_front();
         place_job(request.ring, request.desc, scene, request.expect_fault, request.desc_corrupt,
                   request.snap_corrupt, request.desc_counter_set, request.snap_counter_set,
-                  request.publish, request.snap_misalign);
+                  request.publish, request.snap_misalign, weights);
       end
       submit_busy = 0;
     end
@@ -538,7 +565,8 @@ module tb;
 
   task automatic place_job(int ring, hd_desc_t desc, hd_scene scene, logic [7:0] expect_fault,
                            corrupt_e desc_corrupt, corrupt_e snap_corrupt, int desc_counter_set,
-                           int snap_counter_set, bit publish, int snap_misalign);
+                           int snap_counter_set, bit publish, int snap_misalign,
+                           hd_weights_entry weights = null);
     logic [15:0] index = desc_prod[ring];
     longint unsigned slot_addr = desc_base(
         ring
@@ -599,6 +627,7 @@ module tb;
     job.fault = expect_fault;
     job.snap_last_beat = block_addr + longint'(((object_size(desc) - 1) / BusBytes) * BusBytes);
     job.scene = (expect_fault == 8'h00) ? scene : null;
+    job.wexp = (expect_fault == 8'h00) ? weights : null;
     model.expect_job(job);
     desc_prod[ring]++;
     submitted++;
@@ -651,8 +680,11 @@ module tb;
   endtask
 
   task automatic setup_ring(int ring, int size_log2 = 4, int priority_level = 0,
-                            logic [15:0] first_index = 16'h0, logic [15:0] first_counter = 16'h0);
+                            logic [15:0] first_index = 16'h0, logic [15:0] first_counter = 16'h0,
+                            bit weights = 0);
     ring_size_log2[ring] = size_log2;
+    model.rings[ring].weights = weights;
+    model.rings[ring].slot_bytes = weights ? LongSlotBytes : 64;
     desc_prod[ring] = first_index;
     host_cons[ring] = first_index;
     model.rings[ring].size_log2 = size_log2;
@@ -670,7 +702,8 @@ module tb;
     reg_write(ring_reg(ring, OffCplHostCons), 32'(first_index));
     reg_write(ring_reg(ring, OffRecDataId), record_id(ring));
     reg_write(ring_reg(ring, OffRecCounter), 32'(first_counter));
-    reg_write(ring_reg(ring, OffRingCtrl), 32'(priority_level << 4) | 32'h1);
+    reg_write(ring_reg(ring, OffRingCtrl),
+              32'(weights) << RingCtrlWeights | 32'(priority_level << 4) | 32'h1);
   endtask
 
   task automatic setup_streams();
@@ -796,6 +829,9 @@ module tb;
     repeat (100) @(posedge clk);
     // accuracy is a statistical target, so only the accuracy run judges it
     if (model != null) model.check_accuracy(name == "accuracy");
+    if (model != null)
+      model.check_weights_accuracy(name == "mvdr_accuracy", name inside {"mvdr_accuracy",
+                                                                         "mvdr_accuracy0"});
     if (reset_ends_checked == 0) fail("no reset ended under the output check");
     $display("%0d reset ends checked for unknown control outputs", reset_ends_checked);
     $display("%0d records checked, %0d write errors answered, %0d errors",
@@ -820,6 +856,7 @@ module tb;
   `include "hd_tb_tests_meet.svh"
   `include "hd_tb_tests_latency.svh"
   `include "hd_tb_tests_release.svh"
+  `include "hd_tb_tests_mvdr.svh"
 
   initial begin
     automatic string test_name = "smoke";
@@ -840,7 +877,7 @@ module tb;
     $display("test %s, build %s, %0d scenes from %s", test_name, BuildName, cases.scenes.size(),
              case_path);
     if (!(test_name inside {test_names, ctrl_test_names, review_test_names, meet_test_names,
-                            latency_test_names, release_test_names})) begin
+                            latency_test_names, release_test_names, mvdr_test_names})) begin
       $display("TEST FAILED unknown test %s", test_name);
       $fatal(1, "unknown test");
     end
