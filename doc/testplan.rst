@@ -1099,6 +1099,137 @@ with 3,000 it took 6,295 cycles and with 6,000 it took 18,356. No more than
 four record writes were seen waiting for their B responses, over all rings
 together.
 
+MVDR weights tests
+------------------
+
+The tests of the MVDR weights live in ``dv/tb/hd_tb_tests_mvdr.svh`` and run on
+both builds. A ring with WEIGHTS is modelled by its slot (512 bytes large, 256
+small) and the slot base, which is CPL_BASE with the bits below the slot
+taken as zero. Every weights ring of these tests is given a CPL_BASE 64 bytes
+past a slot boundary, so the model also checks that the engine drops those
+bits. Every record write to such a ring must be one burst of 11 beats, of
+which the record takes the first 336 bytes (172 small) and the CRC covers
+exactly those. Every record of a ring without WEIGHTS must have status bits
+3:2 clear, in every test of the testbench.
+
+The scoreboard checks each weights record in three steps:
+
+#. Structure, from the specification alone: the header length (320 or 156),
+   the weight status against the peak count (none without peaks, never 3),
+   zero blocks for angles from the peak count on and for every angle when the
+   status is not ok, zero bits above 7:0 in the exponent words, and zero
+   weights from N on.
+#. Bit for bit against the emulation: rank, peak count, peak indices,
+   offsets and edge flags, the weight status and every word from byte 64 on.
+   A record whose angles differ from the emulation's fails here, because the
+   weights depend on them.
+#. Against the float model, for a record with weight status ok: the relative
+   error of each weight vector (the norm of the difference over the norm of
+   the model's vector) and ``abs(w^H a - 1)`` with a taken from the stored
+   codeword of the reported index. Every vector must have ``abs(w^H a - 1)``
+   of at most 1%. The relative errors are counted, and only
+   ``mvdr_accuracy`` judges them.
+
+The expected records come from ``dv/tests/cases/hd_weights.py``, which runs
+the emulation of ``dv/scripts/hd_fixed.py`` for the angles and the chain of
+``dv/scripts/hd_mvdr.py`` (R_l, the QR array's MVDR pass and hd_mvdr) for the
+weights, and adds the float model's weights of the same angles. For the
+directed tests ``dv/tests/cases/generate.sh`` writes
+``dv/tests/cases/weights_BUILD.txt``: every scene of the frame file at
+load_frac 0, 0x148 and 0x1000, the same scenes at four further shapes (N = P -
+2, P and P + 1 with Kb = P / 2, and the largest N with Kb = 2, where P is the
+QR array's processor count, 8 large and 4 small), and the scenes of the rank
+file (an all-zero block, a zero channel and two identical channels) at
+load_frac 0 and 0x148. ``+WEIGHTS`` names another file. A job whose
+expectation is missing from the file fails the test.
+
+Each entry of the file is one weights job in whitespace-separated text:
+
+.. code-block:: text
+
+   weights SOURCE SCENE N KB S FB LOAD_FRAC STATUS RANK PEAK_COUNT
+   INDEX OFFSET EDGE (four times, zero from the peak count on)
+   Kmax x (Nmax + 1) words in hex, the record's bytes from 64 on
+   float RE IM ... (PEAK_COUNT x N pairs, angle-major)
+
+The file begins with ``wbuild BUILD Kmax Nmax``. SOURCE is ``frame``,
+``rank`` or ``run`` (the scenes written at test time for the accuracy runs).
+
+==================  ===============================================================================
+Test                Stimulus and checks
+==================  ===============================================================================
+mvdr_format         Rings 1 and 2 with WEIGHTS (ring 2 of four slots, so its records wrap) beside
+                    rings 0 and 3 without. Every frame scene on each ring, ring 2 cycling
+                    load_frac through 0, 0x148 and 0x1000. RING_CTRL must read WEIGHTS and
+                    ENABLE after the one write that sets both on a disabled, idle ring
+mvdr_shapes         Frame scenes 0 and 1 at each of the four further shapes on a weights ring,
+                    between jobs of the target size: N below P (one sweep), N at P, N one above
+                    P (one recirculated row) and Kb = 2 at the largest N
+mvdr_poison         On one weights ring, between good jobs that each carry other weights: a job
+                    poisoned at admission (Kb above N, 0x31), one at the snapshot check (CRC,
+                    0x21), one in its match pass (double flip in a word of bank 1, 0x42) and an
+                    all-zero block with no peaks (status none). Bank 1 must then be INVALID with
+                    ECC_UNCORR at 1, and its reload must complete, after which a job on bank 1
+                    gets its weights
+mvdr_ecc            A single flip in the first word of the strongest peak's codeword is corrected
+                    twice (the match pass and the fetch, ECC_CORR 2) and the weights are
+                    unchanged. A flip in a codeword two steps from every peak is corrected
+                    once. A double flip made in the cycle after the match pass has read the
+                    peak's word (seen at the bank RAM's port) is found by the fetch: record
+                    0x42 with no angles and no weights, ECC_UNCORR 1, ECC_LAST on that word,
+                    bank 0 INVALID. The reload of bank 0 must complete, and a self-test with
+                    WEIGHTS on it must pass, followed by a weights job
+mvdr_singular       The rank scenes at load_frac 0 and 0x148: the all-zero block has no peaks
+                    (none), a zero channel and two identical channels are singular without
+                    loading and the zero channel is ok with it. Control outputs and W data
+                    must stay known. A reload of the bank must then complete
+mvdr_weights_reg    Reset values and fields of ST_MVDR and RING_CTRL.WEIGHTS. WEIGHTS set on an
+                    enabled ring with jobs in flight, and in the write that clears ENABLE, is
+                    refused whole (pslverr, PROG_ERROR[1], programming error source) and the
+                    records keep the 64-byte slot. WEIGHTS written in the first cycle after a
+                    read that shows the ring disabled but not idle is refused. Once idle, the
+                    write is taken and later records are long, a write that clears WEIGHTS on
+                    the live ring is refused, and one write that sets ENABLE and clears WEIGHTS
+                    on the idle ring is taken. ST_MVDR is refused while a self-test is pending
+                    (PROG_ERROR[5]) and taken after CANCEL
+mvdr_slverr         Long record writes answered twice with SLVERR and once with DECERR are each
+                    written again whole, CPL_PROD passes every record and the ring keeps running
+mvdr_safe           The W channel is held after five beats of a long record and the safe state is
+                    entered (a refused write at class 2). The burst must complete with all 11
+                    beats and no address may rise. A job placed in the safe state must not be
+                    fetched. The engine reset and the recovery scan over the long slots then
+                    bring every record, a rewritten one equal to the first
+mvdr_reset          The engine reset, then rst_ni, at three points of a weights job on ring 0
+                    with another on ring 1: 200 cycles after the match pass reads the peak's
+                    word (the MVDR pass runs beside the match pass), in the cycle of the fetch's
+                    read of that word, and three cycles after the AW of its record. After each,
+                    the recovery scan and exactly one record per job, a rewrite equal to the
+                    first
+mvdr_selftest       A self-test on frame scene 0 with ST_MVDR.WEIGHTS and load_frac 0x148 while a
+                    weights ring runs. The expected signature carries the emulation's plain
+                    signature on over the weight words of the reported angles. It must pass, a
+                    mismatch must follow when the lowest bit of weight 0 of angle 0 is flipped
+                    in the expectation, and without WEIGHTS the plain signature must pass
+mvdr_accuracy       2,000 generated scenes on four weights rings, load_frac drawn per scene
+                    log-uniform over 1 to 4,096. At least 99% of the weight vectors within 1%
+                    of the float model, every vector within 1% of ``w^H a = 1``
+mvdr_accuracy0      The same scenes at load_frac 0. The figures are printed and not judged
+mvdr_throughput     Four weights rings, frame scenes at load_frac 0x148, AW and W ready in 60% of
+                    the cycles, 400 jobs (``+JOBS``). At most 1,536 cycles per record (768 small)
+                    by the fit of the throughput run, and a latency of at most 5,000 cycles (large)
+mvdr_mixed          Ring 0 with WEIGHTS and rings 1 to 3 without, admitted in turn (1:3). Every
+                    DoA record within 3,000 cycles (large). The rate and the weights latency are
+                    printed
+==================  ===============================================================================
+
+``mvdr_accuracy`` and ``mvdr_accuracy0`` take their scenes from the scene
+generator at test time, as ``accuracy`` does, and their expected records from
+``dv/tests/cases/hd_weights.py --source run --draw SEED``. ``mvdr_ecc`` and
+``mvdr_selftest`` take the plain signature of frame scene 0 from the
+emulation (``+ST_SIG``), as ``selftest`` does. The tests were compiled against
+the top level without the MVDR units and have not run on the RTL of the
+feature.
+
 Results
 -------
 
