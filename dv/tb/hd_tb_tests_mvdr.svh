@@ -348,9 +348,11 @@ task automatic test_mvdr_weights_reg();
   reg_write(ring_reg(0, OffRingCtrl), 32'h0);
   reg_write(ring_reg(0, OffRingCtrl), RingWeights | 32'h0FF);
   reg_check(ring_reg(0, OffRingCtrl), RingWeights | 32'h71, '1, "RING_CTRL fields");
-  reg_write(ring_reg(0, OffRingCtrl), 32'h0);
+  reg_write(ring_reg(0, OffRingCtrl), RingWeights);
+  reg_poll(ring_reg(0, OffRingStatus), 32'h5, 32'h4, 10_000, "ring 0 disabled and idle");
   reg_write(ring_reg(0, OffRingCtrl), 32'h1);
   reg_check(ring_reg(0, OffRingCtrl), 32'h1, '1, "RING_CTRL with WEIGHTS cleared");
+  reg_check(RegProgError, 32'h0, 32'h7F, "RING_CTRL writes on an idle ring: PROG_ERROR");
 
   // live ring with jobs in flight
   for (int j = 0; j < 4; j++) submit_scene(1, cases.scenes[j]);
