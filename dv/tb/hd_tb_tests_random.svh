@@ -1607,9 +1607,14 @@ task automatic random_run(bit full);
   begin
     int tally[int];
     string line = "";
-    foreach (random_jobs[r, i]) begin
-      int code = int'(random_jobs[r][i].fault);
-      tally[code] = tally.exists(code) ? tally[code] + 1 : 1;
+    for (int r = 0; r < 4; r++) begin
+      int i;
+      if (random_jobs[r].first(i)) begin
+        do begin
+          int code = int'(random_jobs[r][i].fault);
+          tally[code] = tally.exists(code) ? tally[code] + 1 : 1;
+        end while (random_jobs[r].next(i));
+      end
     end
     foreach (tally[code]) line = {line, $sformatf(" %02x:%0d", code, tally[code])};
     $display("random: records by fault code%s", line);
