@@ -434,6 +434,12 @@ module hd_mvdr
       (fetch_valid_o && fetch_ready_i) || word_fire || solve_moved;
 
 `ifndef SYNTHESIS
+  a_result_in_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    !clear_i && result_valid_i && !result_ready_o |=> result_valid_i && $stable(
+      in_data
+  ));
+
   a_result_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     !clear_i && wres_valid_o && !wres_ready_i |=> wres_valid_o && $stable(
@@ -455,9 +461,10 @@ module hd_mvdr
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     head_decide && head_weights && fac_empty |-> head.job.fault != FaultNone);
 
+  // the words come after the cycle in which the request is taken
   a_words_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    word_fire |-> state_q inside {CtlFetch, CtlWords} && 32'(word_cw_q) < 32'(count_q));
+    word_fire |-> (state_q == CtlWords) && 32'(word_cw_q) < 32'(count_q));
 
   a_words_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
