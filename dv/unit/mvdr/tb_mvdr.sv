@@ -149,6 +149,7 @@ module tb_mvdr;
   int unsigned seed;
   bit done = 1'b0;
   bit quiet = 1'b0;
+  bit fetch_busy = 1'b0;
 
   // timing of the timed jobs: from the later of the token and the factor's last beat
   longint unsigned token_cycle[int unsigned];
@@ -250,95 +251,105 @@ module tb_mvdr;
     $fclose(fd);
   endtask
 
-  // result tokens from hd_peak
+  // result tokens from hd_peak, driven at the falling edge
   task automatic idle_result();
-    result_valid <= 1'b0;
-    result_job   <= '0;
-    result_peaks <= '0;
-    result_count <= '0;
+    result_valid = 1'b0;
+    result_job   = '0;
+    result_peaks = '0;
+    result_count = '0;
+  endtask
+
+  task automatic send_result(mvdr_case item);
+    @(negedge clk);
+    result_valid = 1'b1;
+    result_job   = item.token();
+    result_peaks = item.peaks();
+    result_count = AngleCountW'(item.count);
+    while (!result_ready) @(negedge clk);
+    @(posedge clk);
+    token_cycle[item.tag] = cycle;
   endtask
 
   task automatic drive_results();
     foreach (cases[c]) begin
       mvdr_case item = cases[c];
       if (!item.timed && !quiet && $urandom_range(2) == 0) begin
+        @(negedge clk);
         idle_result();
         repeat ($urandom_range(1, 60)) @(posedge clk);
       end
-      result_valid <= 1'b1;
-      result_job   <= item.token();
-      result_peaks <= item.peaks();
-      result_count <= AngleCountW'(item.count);
-      @(negedge clk);
-      while (!result_ready) @(negedge clk);
-      token_cycle[item.tag] = cycle;
-      @(posedge clk);
+      send_result(item);
     end
+    @(negedge clk);
     idle_result();
   endtask
 
-  // factor entries from hd_qr, each factor's entries in a random order
+  // factor entries from hd_qr, each factor's entries in a random order, driven at the falling edge
   task automatic idle_fac();
-    fac_valid <= 1'b0;
-    fac <= '0;
+    fac_valid = 1'b0;
+    fac = '0;
   endtask
 
   task automatic send_fac(hd_fac_t beat);
-    fac_valid <= 1'b1;
-    fac <= beat;
     @(negedge clk);
+    fac_valid = 1'b1;
+    fac = beat;
     while (!fac_ready) @(negedge clk);
     @(posedge clk);
   endtask
 
+  task automatic send_factor(mvdr_case item);
+    hd_fac_t beats[$];
+    if (item.entry == EntryEmpty) begin
+      hd_fac_t beat = '0;
+      beat.seq   = WeightSeqW'(item.wseq);
+      beat.empty = 1'b1;
+      beats.push_back(beat);
+    end else begin
+      int unsigned index = 0;
+      for (int k = 0; k < item.num_ch; k++) begin
+        for (int j = k; j < item.num_ch; j++) begin
+          hd_fac_t beat = '0;
+          beat.seq = WeightSeqW'(item.wseq);
+          beat.row = ChIdxW'(k);
+          beat.col = ChIdxW'(j);
+          beat.value.re = QrW'(item.u_re[index]);
+          beat.value.im = QrW'(item.u_im[index]);
+          beats.push_back(beat);
+          index++;
+        end
+      end
+      for (int k = 0; k < item.num_ch; k++) begin
+        for (int n = 0; n < item.num_ch; n++) begin
+          hd_fac_t beat = '0;
+          beat.seq = WeightSeqW'(item.wseq);
+          beat.qh = 1'b1;
+          beat.row = ChIdxW'(k);
+          beat.col = ChIdxW'(n);
+          beat.value.re = QrW'(item.q_re[k*item.num_ch+n]);
+          beat.value.im = QrW'(item.q_im[k*item.num_ch+n]);
+          beats.push_back(beat);
+        end
+      end
+      beats.shuffle();
+    end
+    beats[beats.size()-1].last = 1'b1;
+    foreach (beats[b]) begin
+      if (!item.timed && !quiet && $urandom_range(15) == 0) begin
+        @(negedge clk);
+        idle_fac();
+        repeat ($urandom_range(1, 30)) @(posedge clk);
+      end
+      send_fac(beats[b]);
+    end
+    factor_cycle[item.tag] = cycle;
+  endtask
+
   task automatic drive_factors();
     foreach (cases[c]) begin
-      mvdr_case item = cases[c];
-      hd_fac_t beats[$];
-      if (!item.weights || item.entry == EntryNone) continue;
-      if (item.entry == EntryEmpty) begin
-        hd_fac_t beat = '0;
-        beat.seq   = WeightSeqW'(item.wseq);
-        beat.empty = 1'b1;
-        beats.push_back(beat);
-      end else begin
-        int unsigned index = 0;
-        for (int k = 0; k < item.num_ch; k++) begin
-          for (int j = k; j < item.num_ch; j++) begin
-            hd_fac_t beat = '0;
-            beat.seq = WeightSeqW'(item.wseq);
-            beat.row = ChIdxW'(k);
-            beat.col = ChIdxW'(j);
-            beat.value.re = QrW'(item.u_re[index]);
-            beat.value.im = QrW'(item.u_im[index]);
-            beats.push_back(beat);
-            index++;
-          end
-        end
-        for (int k = 0; k < item.num_ch; k++) begin
-          for (int n = 0; n < item.num_ch; n++) begin
-            hd_fac_t beat = '0;
-            beat.seq = WeightSeqW'(item.wseq);
-            beat.qh = 1'b1;
-            beat.row = ChIdxW'(k);
-            beat.col = ChIdxW'(n);
-            beat.value.re = QrW'(item.q_re[k*item.num_ch+n]);
-            beat.value.im = QrW'(item.q_im[k*item.num_ch+n]);
-            beats.push_back(beat);
-          end
-        end
-        beats.shuffle();
-      end
-      beats[beats.size()-1].last = 1'b1;
-      foreach (beats[b]) begin
-        if (!item.timed && !quiet && $urandom_range(15) == 0) begin
-          idle_fac();
-          repeat ($urandom_range(1, 30)) @(posedge clk);
-        end
-        send_fac(beats[b]);
-      end
-      factor_cycle[item.tag] = cycle;
+      if (cases[c].weights && cases[c].entry != EntryNone) send_factor(cases[c]);
     end
+    @(negedge clk);
     idle_fac();
   endtask
 
@@ -380,6 +391,7 @@ module tb_mvdr;
       fetch_ready = 1'b0;
       if (!item.timed && !quiet) repeat ($urandom_range(0, 20)) @(negedge clk);
       total = item.count * words;
+      fetch_busy = 1'b1;
       for (int i = 0; i < total; i++) begin
         int unsigned cw = i / words;
         int unsigned w = i % words;
@@ -398,6 +410,7 @@ module tb_mvdr;
           repeat ($urandom_range(1, 4)) @(negedge clk);
         end
       end
+      fetch_busy = 1'b0;
     end
   endtask
 
@@ -578,6 +591,57 @@ module tb_mvdr;
     if (item.exp_status == 1 && item.exp_fault == 0) checked_ok++;
   endtask
 
+  // engine clear at a random point of a job after its fetch, then the same job again in full
+  task automatic clear_mid_job();
+    mvdr_case item;
+    foreach (cases[c]) begin
+      if (cases[c].fetches() && cases[c].uncorr_at < 0 && cases[c].num_ch == NumCh) begin
+        item = cases[c];
+        break;
+      end
+    end
+    quiet = 1'b1;
+    fetch_queue.push_back(item);
+    fetch_queue.push_back(item);
+    fork
+      begin
+        send_factor(item);
+        @(negedge clk);
+        idle_fac();
+      end
+      begin
+        send_result(item);
+        @(negedge clk);
+        idle_result();
+      end
+    join
+    while (fetch_queue.size() != 1 || fetch_busy) @(posedge clk);
+    repeat ($urandom_range(1, 300)) @(posedge clk);
+    clear <= 1'b1;
+    @(posedge clk);
+    clear <= 1'b0;
+    @(negedge clk);
+    if (stage_mon.busy || wres_valid || fetch_valid || !fac_ready || !result_ready) begin
+      fail(item, "unit not idle after the engine clear");
+    end
+    fork
+      begin
+        send_factor(item);
+        @(negedge clk);
+        idle_fac();
+      end
+      begin
+        send_result(item);
+        @(negedge clk);
+        idle_result();
+      end
+    join
+    @(negedge clk);
+    while (!wres_valid) @(negedge clk);
+    check_result(item);
+    $display("tb_mvdr: job %s cleared in flight and repeated", item.name);
+  endtask
+
   initial begin
     string path;
     if (!$value$plusargs("cases=%s", path)) $fatal(1, "no +cases file");
@@ -604,6 +668,7 @@ module tb_mvdr;
       end
     join_any
     wait (checked == cases.size());
+    clear_mid_job();
     repeat (20) @(posedge clk);
     for (int b = 0; b < 4; b++) begin
       if (dec_seen[b] != dec_taken[b]) begin
