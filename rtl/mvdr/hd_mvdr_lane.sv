@@ -240,20 +240,30 @@ module hd_mvdr_lane
   acc_t y_init3_q;
   logic signed [ExpW-1:0] quant_shift3_q;
   logic signed [PairW-1:0] pair_re;
+  logic signed [PairW-1:0] pair_im;
 
   hd_add_split #(
       .Width(PairW)
-  ) u_pair_add (
+  ) u_pair_re (
       .a_i    (PairW'(term_q[0])),
       .b_i    (PairW'(term_q[1])),
       .carry_i(m2_q.op.kind == OpY),
       .sum_o  (pair_re)
   );
 
+  hd_add_split #(
+      .Width(PairW)
+  ) u_pair_im (
+      .a_i    (PairW'(term_q[2])),
+      .b_i    (PairW'(term_q[3])),
+      .carry_i(1'b0),
+      .sum_o  (pair_im)
+  );
+
   always_ff @(posedge clk_i) begin
     m3_q <= m2_q;
     pair_re_q <= pair_re;
-    pair_im_q <= PairW'(term_q[2]) + PairW'(term_q[3]);
+    pair_im_q <= pair_im;
     y_init3_q <= y_init2_q;
     quant_shift3_q <= quant_shift_q;
   end
@@ -267,9 +277,49 @@ module hd_mvdr_lane
   logic f_is_d_q;
   logic [ChIdxW-1:0] f_row_q;
   logic signed [ExpW-1:0] f_lsb_q;
+  acc_t y_base;
   acc_t f_base;
+  acc_t y_sum;
+  acc_t f_sum;
 
+  assign y_base = m3_q.op.first ? '0 : y_acc_q;
   assign f_base = m3_q.op.first ? y_init3_q : f_acc_q;
+
+  hd_add_split #(
+      .Width(YW)
+  ) u_y_re (
+      .a_i    (y_base.re),
+      .b_i    (YW'(pair_re_q)),
+      .carry_i(1'b0),
+      .sum_o  (y_sum.re)
+  );
+
+  hd_add_split #(
+      .Width(YW)
+  ) u_y_im (
+      .a_i    (y_base.im),
+      .b_i    (YW'(pair_im_q)),
+      .carry_i(1'b0),
+      .sum_o  (y_sum.im)
+  );
+
+  hd_add_split #(
+      .Width(AccW)
+  ) u_f_re (
+      .a_i    (f_base.re),
+      .b_i    (AccW'(pair_re_q)),
+      .carry_i(1'b0),
+      .sum_o  (f_sum.re)
+  );
+
+  hd_add_split #(
+      .Width(AccW)
+  ) u_f_im (
+      .a_i    (f_base.im),
+      .b_i    (AccW'(pair_im_q)),
+      .carry_i(1'b0),
+      .sum_o  (f_sum.im)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -286,12 +336,10 @@ module hd_mvdr_lane
 
   always_ff @(posedge clk_i) begin
     if (valid_q[3] && (m3_q.op.kind == OpY)) begin
-      y_acc_q.re <= (m3_q.op.first ? '0 : y_acc_q.re) + YW'(pair_re_q);
-      y_acc_q.im <= (m3_q.op.first ? '0 : y_acc_q.im) + YW'(pair_im_q);
+      y_acc_q <= y_sum;
     end
     if (valid_q[3] && (m3_q.op.kind inside {OpB, OpD})) begin
-      f_acc_q.re <= f_base.re + AccW'(pair_re_q);
-      f_acc_q.im <= f_base.im + AccW'(pair_im_q);
+      f_acc_q <= f_sum;
     end
     y_row_done_q <= m3_q.op.row;
     f_row_q <= m3_q.op.row;
@@ -375,8 +423,8 @@ module hd_mvdr_lane
       fin_recip_q <= recip_i;
       fin_rexp_q  <= recip_exp(recip_len_i);
     end
-    x1_re_q   <= WideW'(s_mant.re) * WideW'({1'b0, fin_recip_q});
-    x1_im_q   <= WideW'(s_mant.im) * WideW'({1'b0, fin_recip_q});
+    x1_re_q   <= s_mant.re * $signed({1'b0, fin_recip_q});
+    x1_im_q   <= s_mant.im * $signed({1'b0, fin_recip_q});
     x1_exp_q  <= s_exp + fin_rexp_q;
     x1_zero_q <= s_zero;
     x1_row_q  <= s_tag[ChIdxW-1:0];
