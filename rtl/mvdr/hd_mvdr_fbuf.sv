@@ -24,7 +24,7 @@ module hd_mvdr_fbuf
     output logic [     NumCh-1:0][QrW-1:0] head_diag_o,
     input  logic                           head_release_i,
 
-    // reads of the oldest factor, data one cycle after the enable
+    // reads of the oldest factor, data two cycles after the enable
     input  logic                     rd_en_i,
     input  logic                     rd_qh_i,
     input  logic        [ChIdxW-1:0] rd_row_i,
@@ -148,7 +148,25 @@ module hd_mvdr_fbuf
     end
   end
 
+  // the read address is registered, so the RAM pins see no address arithmetic
+  logic rd_en_q;
+  logic [AddrW-1:0] rd_addr_q;
+
   assign rd_addr = word_addr(rd_half_q, rd_qh_i, rd_row_i, rd_col_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_en_q <= 1'b0;
+    end else if (clear_i) begin
+      rd_en_q <= 1'b0;
+    end else begin
+      rd_en_q <= rd_en_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_en_i) rd_addr_q <= rd_addr;
+  end
 
   hd_ram_1r1w #(
       .Words(2 * HalfWords),
@@ -158,8 +176,8 @@ module hd_mvdr_fbuf
       .we_i   (wr_en_q),
       .waddr_i(wr_addr_q),
       .wdata_i(wr_data_q),
-      .re_i   (rd_en_i),
-      .raddr_i(rd_addr),
+      .re_i   (rd_en_q),
+      .raddr_i(rd_addr_q),
       .rdata_o(rd_data_o)
   );
 
@@ -204,7 +222,7 @@ module hd_mvdr_fbuf
 
   a_write_other_half :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    wr_en_q && rd_en_i |-> (wr_addr_q >= AddrW'(HalfWords)) != (rd_addr >= AddrW'(HalfWords)));
+    wr_en_q && rd_en_q |-> (wr_addr_q >= AddrW'(HalfWords)) != (rd_addr_q >= AddrW'(HalfWords)));
 `endif
 
 endmodule

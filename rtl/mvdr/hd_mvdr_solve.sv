@@ -16,7 +16,7 @@ module hd_mvdr_solve
     input hd_cplx16_t [Cfg.NumAngles-1:0][Cfg.NumCh-1:0] steer_i,
     input logic [Cfg.NumCh-1:0][QrW-1:0] diag_i,
 
-    // factor reads, data one cycle after the enable
+    // factor reads, data two cycles after the enable
     output logic rd_en_o,
     output logic rd_qh_o,
     output logic [ChIdxW-1:0] rd_row_o,
@@ -266,8 +266,7 @@ module hd_mvdr_solve
   assign op_recip = recip_q[RowSelW'(b_row_q)];
   assign op_recip_len = recip_len_q[RowSelW'(b_row_q)];
 
-  // A step reads the factor from its register and reaches the lanes one cycle later with the
-  // word, so no address is formed in the cycle that picks the step.
+  // a step reaches the lanes two cycles after it is picked, with the factor word it reads
   hd_mvdr_op_t op_q;
   hd_mvdr_op_t lane_op_q;
   logic [1:0][RecipW-1:0] op_recip_q;
@@ -295,10 +294,10 @@ module hd_mvdr_solve
     op_recip_len_q <= {op_recip_len_q[0], op_recip_len};
   end
 
-  assign rd_en_o  = op_q.valid && ((op_q.kind == OpY) || ((op_q.kind == OpB) && !op_q.zero));
-  assign rd_qh_o  = (op_q.kind == OpY);
-  assign rd_row_o = op_q.row;
-  assign rd_col_o = op_q.col;
+  assign rd_en_o  = y_go || (b_go && !b_zero);
+  assign rd_qh_o  = y_go;
+  assign rd_row_o = y_go ? y_row_q : b_row_q;
+  assign rd_col_o = y_go ? y_col_q : b_col_q;
 
   // sequence of a pass
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -353,8 +353,7 @@ module tb_mvdr;
     idle_fac();
   endtask
 
-  // hd_match side of the fetch
-  // driven with blocking assignments at the falling edge, away from the sampling edge
+  // hd_match side of the fetch, driven at the falling edge
   task automatic serve_fetches();
     fetch_ready = 1'b0;
     fetch_word_valid = 1'b0;
