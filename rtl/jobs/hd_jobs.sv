@@ -419,8 +419,8 @@ module hd_jobs
       for (int r = 0; r < NumRings; r++) begin
         if (cons_wr[r]) expect_idx_q[r] <= position_wdata;
         else if (result_valid_i && result_ready_o && !result_job_i.self_test &&
-                 (result_job_i.ring == 2'(r))) begin
-          expect_idx_q[r] <= expect_idx_q[r] + 16'd1;
+                 (result_job_i.ring == RingW'(r))) begin
+          expect_idx_q[r] <= expect_idx_q[r] + RingPtrW'(1);
         end
       end
     end
@@ -436,7 +436,7 @@ module hd_jobs
 
   a_credit_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    admit != '0 |-> credits < 5'(credit_limit));
+    admit != '0 |-> credits < CreditCountW'(credit_limit));
 
   a_rd_cmd_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear)

@@ -76,13 +76,13 @@ module hd_jobs_admit
 );
 
   localparam int unsigned RingIdxW = $clog2(NumRings);
-  localparam int unsigned CountW = 5;
+  localparam int unsigned CountW = CreditCountW;
   // room for a full window, a full fill and the longest match pass
   localparam int unsigned BacklogW = AdmitWindowW + 2;
   localparam int unsigned MatchWordsMax = (Cfg.NumCh + Cfg.MatchElems - 1) / Cfg.MatchElems;
 
   logic [NumRings-1:0] bank_ok;
-  logic [NumRings-1:0][7:0] fault;
+  logic [NumRings-1:0][FaultCodeW-1:0] fault;
   logic [NumRings-1:0] poisoned;
   logic [NumRings-1:0] candidate;
   logic [NumRings-1:0][RingIdxW+2:0] rank_key;
@@ -95,12 +95,12 @@ module hd_jobs_admit
   logic st_poisoned;
   logic st_candidate;
   logic st_grant;
-  logic [7:0] st_fault_q;
-  logic [15:0] st_exp_len_q;
-  logic [9:0] st_beats_q;
-  logic [7:0] st_skip_q;
+  logic [FaultCodeW-1:0] st_fault_q;
+  logic [ObjLenW-1:0] st_exp_len_q;
+  logic [ReadBeatsW-1:0] st_beats_q;
+  logic [SkipW-1:0] st_skip_q;
   logic sel_poisoned;
-  logic [7:0] sel_fault;
+  logic [FaultCodeW-1:0] sel_fault;
 
   logic [Cfg.NumSlots-1:0] slot_avail;
   logic [SlotIdxW-1:0] slot_pick;
@@ -114,17 +114,17 @@ module hd_jobs_admit
   logic claim_q;
   logic [SlotIdxW-1:0] claim_idx_q;
   logic bank_use_q;
-  logic [1:0] bank_use_idx_q;
+  logic [BankW-1:0] bank_use_idx_q;
   logic cfg_reject_q;
 
   logic [RingIdxW-1:0] last_q;
   logic [CountW-1:0] credit_q;
-  logic [15:0] delay_q;
+  logic [FetchDelayW-1:0] delay_q;
   logic [BacklogW-1:0] backlog_q;
   logic [BacklogW-1:0] backlog_base;
   logic [BacklogW-1:0] job_pass;
   logic window_ok;
-  logic [NumRings-1:0][7:0] skip_q;
+  logic [NumRings-1:0][SkipW-1:0] skip_q;
   logic [NumCalSets-1:0][CountW-1:0] cal_count_q;
 
   // verilator lint_off UNUSEDSIGNAL
@@ -182,18 +182,18 @@ module hd_jobs_admit
     job_d.self_test = st_grant;
     job_d.fault = sel_fault;
     job_d.tag = desc.tag;
-    job_d.num_ch = desc.num_ch[4:0];
-    job_d.num_basis = desc.num_basis[3:0];
-    job_d.num_angles = desc.num_angles[2:0];
-    job_d.num_sub = desc.num_sub[5:0];
-    job_d.num_snap = desc.num_snap[6:0];
-    job_d.num_virt = desc.num_virt[5:0];
-    job_d.bank = desc.bank[1:0];
+    job_d.num_ch = desc.num_ch[NumChW-1:0];
+    job_d.num_basis = desc.num_basis[NumBasisW-1:0];
+    job_d.num_angles = desc.num_angles[AngleCountW-1:0];
+    job_d.num_sub = desc.num_sub[NumSubW-1:0];
+    job_d.num_snap = desc.num_snap[NumSnapW-1:0];
+    job_d.num_virt = desc.num_virt[NumVirtW-1:0];
+    job_d.bank = desc.bank[BankW-1:0];
     job_d.bank_held = !sel_poisoned;
     job_d.cal_set = desc.flags[DescFlagCalSet];
     job_d.cal_held = !sel_poisoned;
     job_d.fb_en = desc.flags[DescFlagFbEn];
-    job_d.cw_count = desc.cw_count[8:0];
+    job_d.cw_count = desc.cw_count[CwCountW-1:0];
     job_d.thr_frac = desc.thr_frac;
     job_d.rank_frac = rank_frac_i;
     job_d.rank_floor = rank_floor_i;
@@ -204,7 +204,7 @@ module hd_jobs_admit
     snap_d.tag.land = slot_pick;
     snap_d.tag.exp_len = st_grant ? st_exp_len_q : head_exp_len_i[winner];
     snap_d.tag.skip_add = st_grant ? st_skip_q : skip_q[winner];
-    snap_d.addr = {desc.snap_addr_hi[7:0], desc.snap_addr_lo};
+    snap_d.addr = AxiAddrW'({desc.snap_addr_hi, desc.snap_addr_lo});
     snap_d.beats = st_grant ? st_beats_q : head_beats_i[winner];
   end
 
@@ -248,8 +248,8 @@ module hd_jobs_admit
       claim_q <= fire && !sel_poisoned;
       claim_idx_q <= slot_pick;
       bank_use_q <= fire && !sel_poisoned;
-      bank_use_idx_q <= desc.bank[1:0];
-      cfg_reject_q <= fire && (sel_fault[7:4] == 4'h3);
+      bank_use_idx_q <= desc.bank[BankW-1:0];
+      cfg_reject_q <= fire && (sel_fault[FaultCodeW-1-:FaultClassW] == FaultClassCfg);
     end
   end
 
@@ -258,12 +258,12 @@ module hd_jobs_admit
     for (int r = 0; r < NumRings; r++) begin
       bank_ok[r] = 1'b0;
       for (int b = 0; b < Cfg.NumBanks; b++) begin
-        if ((head_desc_i[r].bank == 8'(b)) && (bank_state_i[b] == BankValid) &&
-            !(cb_busy_i && (cb_bank_i == 2'(b)))) begin
+        if ((head_desc_i[r].bank == DescFieldW'(b)) && (bank_state_i[b] == BankValid) &&
+            !(cb_busy_i && (cb_bank_i == BankW'(b)))) begin
           bank_ok[r] = 1'b1;
         end
       end
-      if (head_fault_i[r][7:4] == 4'h1) fault[r] = head_fault_i[r];
+      if (head_fault_i[r][FaultCodeW-1-:FaultClassW] == FaultClassDesc) fault[r] = head_fault_i[r];
       else if (poison_rings_i[r]) fault[r] = FaultAlive;
       else if (head_fault_i[r] != FaultNone) fault[r] = head_fault_i[r];
       else if (!bank_ok[r]) fault[r] = FaultBankInvalid;
@@ -278,8 +278,8 @@ module hd_jobs_admit
   always_comb begin
     st_bank_ok = 1'b0;
     for (int b = 0; b < Cfg.NumBanks; b++) begin
-      if ((st_desc_i.bank == 8'(b)) && (bank_state_i[b] == BankValid) &&
-          !(cb_busy_i && (cb_bank_i == 2'(b)))) begin
+      if ((st_desc_i.bank == DescFieldW'(b)) && (bank_state_i[b] == BankValid) &&
+          !(cb_busy_i && (cb_bank_i == BankW'(b)))) begin
         st_bank_ok = 1'b1;
       end
     end
@@ -302,7 +302,7 @@ module hd_jobs_admit
     end else begin
       credit_q <= credit_q + CountW'(fire) - CountW'(credit_return_i && (credit_q != '0));
       if (credit_return_i) delay_q <= fetch_delay_i;
-      else if (delay_q != '0) delay_q <= delay_q - 16'd1;
+      else if (delay_q != '0) delay_q <= delay_q - FetchDelayW'(1);
     end
   end
 
@@ -338,7 +338,7 @@ module hd_jobs_admit
       skip_q <= '0;
     end else if (fire && !st_grant) begin
       if (!poisoned[winner]) skip_q[winner] <= '0;
-      else if (skip_q[winner] != 8'hFF) skip_q[winner] <= skip_q[winner] + 8'd1;
+      else if (skip_q[winner] != '1) skip_q[winner] <= skip_q[winner] + SkipW'(1);
     end
   end
 
@@ -348,9 +348,9 @@ module hd_jobs_admit
   logic st_stale_q;
   logic st_head_valid_q;
   logic st_check_valid;
-  logic [7:0] st_check_fault;
-  logic [15:0] st_check_exp_len;
-  logic [9:0] st_check_beats;
+  logic [FaultCodeW-1:0] st_check_fault;
+  logic [ObjLenW-1:0] st_check_exp_len;
+  logic [ReadBeatsW-1:0] st_check_beats;
   // verilator lint_off UNUSEDSIGNAL
   // the self-test has a single head
   logic st_check_buffer;
@@ -417,7 +417,7 @@ module hd_jobs_admit
       st_skip_q <= '0;
     end else if (st_grant) begin
       if (!st_poisoned) st_skip_q <= '0;
-      else if (st_skip_q != 8'hFF) st_skip_q <= st_skip_q + 8'd1;
+      else if (st_skip_q != '1) st_skip_q <= st_skip_q + SkipW'(1);
     end
   end
 

@@ -29,7 +29,8 @@ module hd_jobs_cbload
 
   localparam int unsigned BusBytes = Cfg.AxiDataW / 8;
   localparam int unsigned LoadBytes = Cfg.BankCodewords * Cfg.NumCh * 4;
-  localparam logic [9:0] LoadBeats = 10'((ObjHeaderBytes + LoadBytes + BusBytes - 1) / BusBytes);
+  localparam logic [ReadBeatsW-1:0] LoadBeats =
+      ReadBeatsW'((ObjHeaderBytes + LoadBytes + BusBytes - 1) / BusBytes);
 
   typedef enum logic [2:0] {
     CbIdle,
@@ -40,7 +41,7 @@ module hd_jobs_cbload
   } cb_state_e;
 
   cb_state_e state_q;
-  logic [1:0] bank_q;
+  logic [BankW-1:0] bank_q;
   logic [AxiAddrW-1:0] addr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -83,7 +84,7 @@ module hd_jobs_cbload
     cmd_o = '0;
     cmd_o.tag.stream = StreamCodebook;
     cmd_o.tag.land = bank_q;
-    cmd_o.tag.exp_len = 16'(LoadBytes);
+    cmd_o.tag.exp_len = ObjLenW'(LoadBytes);
     cmd_o.addr = addr_q;
     cmd_o.beats = LoadBeats;
   end

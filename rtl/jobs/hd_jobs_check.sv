@@ -26,55 +26,58 @@ module hd_jobs_check
 
   localparam int unsigned BusBytes = Cfg.AxiDataW / 8;
   localparam int unsigned BusShift = $clog2(BusBytes);
-  localparam logic [7:0] MaxCh = 8'(Cfg.NumCh);
-  localparam logic [7:0] MaxBasis = 8'(Cfg.NumBasis);
-  localparam logic [7:0] MaxAngles = 8'(Cfg.NumAngles);
-  localparam logic [7:0] MaxSnap = 8'(Cfg.MaxSnap);
-  localparam logic [7:0] MaxVirt = 8'(Cfg.MaxVirt);
-  localparam logic [7:0] NumBanks = 8'(Cfg.NumBanks);
-  localparam logic [15:0] MaxCodewords = 16'(Cfg.BankCodewords);
-  localparam logic [15:0] SlotSamples = 16'(Cfg.SlotSamples);
-  localparam logic [15:0] SmoothLimit = 16'd256;
-  localparam logic [16:0] HeaderRound = 17'(ObjHeaderBytes + BusBytes - 1);
+  // products of two descriptor bytes
+  localparam int unsigned ProductW = 2 * DescFieldW;
+  localparam int unsigned SubLimitW = DescFieldW + 2;
+  localparam logic [DescFieldW-1:0] MaxCh = DescFieldW'(Cfg.NumCh);
+  localparam logic [DescFieldW-1:0] MaxBasis = DescFieldW'(Cfg.NumBasis);
+  localparam logic [DescFieldW-1:0] MaxAngles = DescFieldW'(Cfg.NumAngles);
+  localparam logic [DescFieldW-1:0] MaxSnap = DescFieldW'(Cfg.MaxSnap);
+  localparam logic [DescFieldW-1:0] MaxVirt = DescFieldW'(Cfg.MaxVirt);
+  localparam logic [DescFieldW-1:0] NumBanks = DescFieldW'(Cfg.NumBanks);
+  localparam logic [DescCountW-1:0] MaxCodewords = DescCountW'(Cfg.BankCodewords);
+  localparam logic [ProductW-1:0] SlotSamples = ProductW'(Cfg.SlotSamples);
+  localparam logic [ProductW-1:0] SmoothLimit = ProductW'(256);
+  localparam logic [ObjLenW:0] HeaderRound = (ObjLenW + 1)'(ObjHeaderBytes + BusBytes - 1);
 
   typedef struct packed {
-    logic                buffer;
-    hd_e2e_kind_e        kind;
-    logic [7:0]          num_ch;
-    logic [7:0]          num_basis;
-    logic [7:0]          num_angles;
-    logic [7:0]          num_sub;
-    logic [7:0]          num_snap;
-    logic [7:0]          num_virt;
-    logic [15:0]         cw_count;
-    logic [7:0]          bank;
-    logic [BusShift-1:0] addr_low;
+    logic                  buffer;
+    hd_e2e_kind_e          kind;
+    logic [DescFieldW-1:0] num_ch;
+    logic [DescFieldW-1:0] num_basis;
+    logic [DescFieldW-1:0] num_angles;
+    logic [DescFieldW-1:0] num_sub;
+    logic [DescFieldW-1:0] num_snap;
+    logic [DescFieldW-1:0] num_virt;
+    logic [DescCountW-1:0] cw_count;
+    logic [DescFieldW-1:0] bank;
+    logic [BusShift-1:0]   addr_low;
   } fields_t;
 
   typedef struct packed {
-    logic              buffer;
-    hd_e2e_kind_e      kind;
-    logic              range_bad;
-    logic              basis_bad;
-    logic              align_bad;
-    logic [15:0]       virt_snap;
-    logic [15:0]       snap_sub;
-    logic signed [9:0] sub_limit;
-    logic [7:0]        num_sub;
+    logic                        buffer;
+    hd_e2e_kind_e                kind;
+    logic                        range_bad;
+    logic                        basis_bad;
+    logic                        align_bad;
+    logic [ProductW-1:0]         virt_snap;
+    logic [ProductW-1:0]         snap_sub;
+    logic signed [SubLimitW-1:0] sub_limit;
+    logic [DescFieldW-1:0]       num_sub;
   } products_t;
 
-  logic             fields_valid_q;
-  fields_t          fields_q;
-  logic             products_valid_q;
-  products_t        products_q;
-  products_t        products_d;
+  logic                       fields_valid_q;
+  fields_t                    fields_q;
+  logic                       products_valid_q;
+  products_t                  products_q;
+  products_t                  products_d;
 
-  logic             slot_bad;
-  logic             smooth_bad;
-  logic             subarray_bad;
-  logic      [ 7:0] fault_d;
-  logic      [15:0] exp_len_d;
-  logic      [16:0] beats_sum;
+  logic                       slot_bad;
+  logic                       smooth_bad;
+  logic                       subarray_bad;
+  logic      [FaultCodeW-1:0] fault_d;
+  logic      [   ObjLenW-1:0] exp_len_d;
+  logic      [     ObjLenW:0] beats_sum;
 
   // capture
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -119,7 +122,7 @@ module hd_jobs_check
     products_d.virt_snap = fields_q.num_virt * fields_q.num_snap;
     products_d.snap_sub = fields_q.num_snap * fields_q.num_sub;
     products_d.sub_limit = $signed({2'b00, fields_q.num_virt}) - $signed({2'b00, fields_q.num_ch}) +
-        10'sd1;
+        SubLimitW'(1);
     products_d.num_sub = fields_q.num_sub;
   end
 
@@ -142,7 +145,7 @@ module hd_jobs_check
   assign subarray_bad = $signed({2'b00, products_q.num_sub}) > products_q.sub_limit;
 
   always_comb begin
-    if (products_q.kind != E2eOk) fault_d = {4'h1, products_q.kind};
+    if (products_q.kind != E2eOk) fault_d = {FaultClassDesc, products_q.kind};
     else if (products_q.range_bad) fault_d = FaultCfgRange;
     else if (products_q.basis_bad) fault_d = FaultCfgBasis;
     else if (slot_bad) fault_d = FaultCfgSlot;
@@ -152,7 +155,7 @@ module hd_jobs_check
     else fault_d = FaultNone;
   end
 
-  assign exp_len_d = {products_q.virt_snap[13:0], 2'b00};
+  assign exp_len_d = {products_q.virt_snap[ObjLenW-3:0], 2'b00};
   assign beats_sum = {1'b0, exp_len_d} + HeaderRound;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -174,7 +177,7 @@ module hd_jobs_check
         out_buffer_o  <= products_q.buffer;
         out_fault_o   <= fault_d;
         out_exp_len_o <= exp_len_d;
-        out_beats_o   <= 10'(beats_sum >> BusShift);
+        out_beats_o   <= ReadBeatsW'(beats_sum >> BusShift);
       end
     end
   end

@@ -50,20 +50,20 @@ module hd_jobs_rec
 );
 
   localparam int unsigned MaxPeaks = 4;
-  localparam int unsigned TagW = 4;
-  localparam int unsigned Window = 1 << TagW;
-  localparam int unsigned InFlightW = 17;
+  localparam int unsigned Window = 1 << WrTagW;
+  localparam int unsigned InFlightW = RingPtrW + 1;
+  localparam int unsigned SlotShift = $clog2(RecordBytes);
 
   typedef struct packed {
-    logic [1:0]              ring;
-    logic [15:0]             ring_idx;
+    logic [RingW-1:0]        ring;
+    logic [RingPtrW-1:0]     ring_idx;
     logic                    self_test;
-    logic [7:0]              fault;
-    logic [31:0]             tag;
-    logic [7:0]              exponent;
-    logic [3:0]              rank;
+    logic [FaultCodeW-1:0]   fault;
+    logic [JobTagW-1:0]      tag;
+    logic [ExponentW-1:0]    exponent;
+    logic [RankCountW-1:0]   rank;
     logic                    low_rank;
-    logic [2:0]              count;
+    logic [AngleCountW-1:0]  count;
     hd_peak_t [MaxPeaks-1:0] peaks;
   } result_t;
 
@@ -75,9 +75,9 @@ module hd_jobs_rec
   logic    res_drop;
   logic    res_window_ok;
   logic    res_stopped;
-  logic [15:0] res_slot_mask;
+  logic [RingPtrW-1:0] res_slot_mask;
   logic [AxiAddrW-1:0] res_addr;
-  logic [1:0] ring;
+  logic [RingW-1:0] ring;
 
   logic rec_valid_q;
   hd_wr_cmd_t rec_cmd_q;
@@ -86,9 +86,9 @@ module hd_jobs_rec
   hd_rec_payload_t payload_d;
   logic rec_load;
 
-  logic [NumRings-1:0][15:0] cpl_prod_q;
+  logic [NumRings-1:0][RingPtrW-1:0] cpl_prod_q;
   logic [NumRings-1:0][Window-1:0] done_mask_q;
-  logic [NumRings-1:0][15:0] counter_q;
+  logic [NumRings-1:0][ObjCntW-1:0] counter_q;
   logic [NumRings-1:0][InFlightW-1:0] in_flight_q;
   logic [NumRings-1:0] done_event_q;
   logic rec_retry_q;
@@ -134,9 +134,9 @@ module hd_jobs_rec
   assign ring = res_q.ring;
   assign res_stopped = stopped_i[ring] || stop_o[ring];
   assign res_drop = res_q.self_test || res_stopped;
-  assign res_window_ok = ((res_q.ring_idx - cpl_prod_q[ring]) >> TagW) == '0;
-  assign res_slot_mask = 16'((17'd1 << size_i[ring]) - 17'd1);
-  assign res_addr = cpl_base_i[ring] + AxiAddrW'({res_q.ring_idx & res_slot_mask, 6'b0});
+  assign res_window_ok = ((res_q.ring_idx - cpl_prod_q[ring]) >> WrTagW) == '0;
+  assign res_slot_mask = RingPtrW'(((RingPtrW + 1)'(1) << size_i[ring]) - (RingPtrW + 1)'(1));
+  assign res_addr = cpl_base_i[ring] + (AxiAddrW'(res_q.ring_idx & res_slot_mask) << SlotShift);
   assign rec_load = res_valid_q && !res_drop && res_window_ok && !drain_i && !safe_state_i &&
       (!rec_valid_q || rec_ready_i);
   assign res_leave = res_valid_q && (res_drop || rec_load);
@@ -150,13 +150,13 @@ module hd_jobs_rec
     payload_d.status[RecStatusFault] = res_q.fault != FaultNone;
     if (res_q.fault == FaultNone) begin
       payload_d.status[RecStatusLowRank] = res_q.low_rank;
-      payload_d.rank = 8'(res_q.rank);
-      payload_d.peak_count = 8'(res_q.count);
+      payload_d.rank = RecFieldW'(res_q.rank);
+      payload_d.peak_count = RecFieldW'(res_q.count);
       payload_d.exponent = res_q.exponent;
       for (int p = 0; p < Cfg.NumAngles; p++) begin
-        if (3'(p) < res_q.count) begin
+        if (AngleCountW'(p) < res_q.count) begin
           payload_d.edge_mask[p] = res_q.peaks[p].edge_flag;
-          payload_d.peaks[p].index = 16'(res_q.peaks[p].index);
+          payload_d.peaks[p].index = $bits(payload_d.peaks[p].index)'(res_q.peaks[p].index);
           payload_d.peaks[p].offset = res_q.peaks[p].offset;
           payload_d.peaks[p].score = res_q.peaks[p].score;
         end
@@ -179,12 +179,12 @@ module hd_jobs_rec
       if (rec_load) begin
         rec_valid_q <= 1'b1;
         rec_cmd_q.ring <= ring;
-        rec_cmd_q.tag <= res_q.ring_idx[TagW-1:0];
+        rec_cmd_q.tag <= res_q.ring_idx[WrTagW-1:0];
         rec_cmd_q.addr <= res_addr;
         rec_hdr_q.data_id <= rec_data_id_i[ring];
         rec_hdr_q.counter <= counter_q[ring];
-        rec_hdr_q.length <= 16'(PayloadBytes);
-        rec_hdr_q.flags <= {30'b0, ring};
+        rec_hdr_q.length <= ObjLenW'(PayloadBytes);
+        rec_hdr_q.flags <= ObjFlagsW'(ring);
         rec_hdr_q.crc <= '0;
         rec_payload_q <= payload_d;
       end else if (rec_ready_i) begin
@@ -200,7 +200,7 @@ module hd_jobs_rec
     end else begin
       for (int r = 0; r < NumRings; r++) begin
         if (counter_wr_i[r]) counter_q[r] <= wdata_i;
-        else if (rec_load && (ring == 2'(r))) counter_q[r] <= counter_q[r] + 16'd1;
+        else if (rec_load && (ring == RingW'(r))) counter_q[r] <= counter_q[r] + ObjCntW'(1);
       end
     end
   end
@@ -208,10 +208,10 @@ module hd_jobs_rec
   // completion in ring order
   always_comb begin
     for (int r = 0; r < NumRings; r++) begin
-      stop_o[r] = wr_done_valid_i && (wr_done_i.ring == 2'(r)) && !wr_done_i.ok;
-      retire[r] = (wr_done_valid_i && (wr_done_i.ring == 2'(r))) ||
-          (res_leave && res_drop && !res_q.self_test && (ring == 2'(r)));
-      advance[r] = done_mask_q[r][cpl_prod_q[r][TagW-1:0]];
+      stop_o[r] = wr_done_valid_i && (wr_done_i.ring == RingW'(r)) && !wr_done_i.ok;
+      retire[r] = (wr_done_valid_i && (wr_done_i.ring == RingW'(r))) ||
+          (res_leave && res_drop && !res_q.self_test && (ring == RingW'(r)));
+      advance[r] = done_mask_q[r][cpl_prod_q[r][WrTagW-1:0]];
     end
   end
 
@@ -237,10 +237,10 @@ module hd_jobs_rec
           done_mask_q[r] <= '0;
         end else begin
           if (advance[r]) begin
-            cpl_prod_q[r] <= cpl_prod_q[r] + 16'd1;
-            done_mask_q[r][cpl_prod_q[r][TagW-1:0]] <= 1'b0;
+            cpl_prod_q[r] <= cpl_prod_q[r] + RingPtrW'(1);
+            done_mask_q[r][cpl_prod_q[r][WrTagW-1:0]] <= 1'b0;
           end
-          if (wr_done_valid_i && wr_done_i.ok && (wr_done_i.ring == 2'(r))) begin
+          if (wr_done_valid_i && wr_done_i.ok && (wr_done_i.ring == RingW'(r))) begin
             done_mask_q[r][wr_done_i.tag] <= 1'b1;
           end
         end

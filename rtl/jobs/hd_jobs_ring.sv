@@ -53,7 +53,8 @@ module hd_jobs_ring
   localparam int unsigned DescWords = (KeepW + Cfg.AxiDataW - 1) / Cfg.AxiDataW;
   localparam int unsigned WideW = DescWords * Cfg.AxiDataW;
   localparam int unsigned BusBytes = Cfg.AxiDataW / 8;
-  localparam logic [9:0] DescBeats = 10'(DescBytes / BusBytes);
+  localparam logic [ReadBeatsW-1:0] DescBeats = ReadBeatsW'(DescBytes / BusBytes);
+  localparam int unsigned SlotShift = $clog2(DescBytes);
 
   typedef enum logic [1:0] {
     BufEmpty,
@@ -62,39 +63,39 @@ module hd_jobs_ring
     BufReady
   } buffer_state_e;
 
-  buffer_state_e [NumBuffers-1:0]            state_q;
-  buffer_state_e [NumBuffers-1:0]            state_d;
-  logic          [NumBuffers-1:0][KeepW-1:0] data_q;
-  logic          [NumBuffers-1:0][      7:0] fault_q;
-  logic          [NumBuffers-1:0][     15:0] exp_len_q;
-  logic          [NumBuffers-1:0][      9:0] beats_q;
+  buffer_state_e [    NumBuffers-1:0]                 state_q;
+  buffer_state_e [    NumBuffers-1:0]                 state_d;
+  logic          [    NumBuffers-1:0][     KeepW-1:0] data_q;
+  logic          [    NumBuffers-1:0][FaultCodeW-1:0] fault_q;
+  logic          [    NumBuffers-1:0][   ObjLenW-1:0] exp_len_q;
+  logic          [    NumBuffers-1:0][ReadBeatsW-1:0] beats_q;
 
-  logic          [          15:0]            cons_q;
-  logic          [          15:0]            pf_q;
-  logic          [           1:0]            held_q;
-  logic                                      space_ok_q;
-  logic                                      addr_fresh_q;
-  logic          [  AxiAddrW-1:0]            pf_addr_q;
-  logic          [          15:0]            size_mask;
+  logic          [      RingPtrW-1:0]                 cons_q;
+  logic          [      RingPtrW-1:0]                 pf_q;
+  logic          [PrefetchCountW-1:0]                 held_q;
+  logic                                               space_ok_q;
+  logic                                               addr_fresh_q;
+  logic          [      AxiAddrW-1:0]                 pf_addr_q;
+  logic          [      RingPtrW-1:0]                 size_mask;
 
-  logic                                      land_hit;
-  logic                                      land_buffer;
-  logic                                      verdict_hit;
-  logic                                      verdict_buffer;
-  logic                                      check_valid;
-  logic                                      check_buffer;
-  logic          [           7:0]            check_fault;
-  logic          [          15:0]            check_exp_len;
-  logic          [           9:0]            check_beats;
+  logic                                               land_hit;
+  logic                                               land_buffer;
+  logic                                               verdict_hit;
+  logic                                               verdict_buffer;
+  logic                                               check_valid;
+  logic                                               check_buffer;
+  logic          [    FaultCodeW-1:0]                 check_fault;
+  logic          [       ObjLenW-1:0]                 check_exp_len;
+  logic          [    ReadBeatsW-1:0]                 check_beats;
 
   // verilator lint_off UNUSEDSIGNAL
   // words past the used descriptor fields land on reserved bytes
-  function automatic logic [KeepW-1:0] land_merge(logic [KeepW-1:0] old_data, logic [9:0] word,
-                                                  logic [Cfg.AxiDataW-1:0] data);
+  function automatic logic [KeepW-1:0] land_merge(
+      logic [KeepW-1:0] old_data, logic [LandAddrW-1:0] word, logic [Cfg.AxiDataW-1:0] data);
     logic [WideW-1:0] wide;
     wide = WideW'(old_data);
     for (int w = 0; w < DescWords; w++) begin
-      if (word == 10'(w)) wide[w*Cfg.AxiDataW+:Cfg.AxiDataW] = data;
+      if (word == LandAddrW'(w)) wide[w*Cfg.AxiDataW+:Cfg.AxiDataW] = data;
     end
     return wide[KeepW-1:0];
   endfunction
@@ -104,11 +105,11 @@ module hd_jobs_ring
     return hd_desc_t'({ReservedW'(0), data});
   endfunction
 
-  assign size_mask = 16'((17'd1 << size_i) - 17'd1);
+  assign size_mask = RingPtrW'(((RingPtrW + 1)'(1) << size_i) - (RingPtrW + 1)'(1));
 
   // landing
   assign land_hit = land_valid_i && (land_i.stream == StreamW'(Ring)) &&
-      (land_i.addr < 10'(DescWords));
+      (land_i.addr < LandAddrW'(DescWords));
   assign land_buffer = land_i.land[0];
 
   always_ff @(posedge clk_i) begin
@@ -190,9 +191,9 @@ module hd_jobs_ring
       pf_q   <= cons_wdata_i;
       held_q <= '0;
     end else begin
-      if (admit_i) cons_q <= cons_q + 16'd1;
-      if (pf_grant_i) pf_q <= pf_q + 16'd1;
-      held_q <= held_q + 2'(pf_grant_i) - 2'(admit_i);
+      if (admit_i) cons_q <= cons_q + RingPtrW'(1);
+      if (pf_grant_i) pf_q <= pf_q + RingPtrW'(1);
+      held_q <= held_q + PrefetchCountW'(pf_grant_i) - PrefetchCountW'(admit_i);
     end
   end
 
@@ -207,7 +208,7 @@ module hd_jobs_ring
       addr_fresh_q <= 1'b0;
       space_ok_q <= 1'b0;
     end else begin
-      pf_addr_q <= desc_base_i + AxiAddrW'({pf_q & size_mask, 6'b0});
+      pf_addr_q <= desc_base_i + (AxiAddrW'(pf_q & size_mask) << SlotShift);
       addr_fresh_q <= !(pf_grant_i || cons_wr_i);
       space_ok_q <= ((cons_q - cpl_host_cons_i) & ~size_mask) == '0;
     end
@@ -220,7 +221,7 @@ module hd_jobs_ring
     pf_cmd_o = '0;
     pf_cmd_o.tag.stream = StreamDesc0 + StreamW'(Ring);
     pf_cmd_o.tag.land = {1'b0, pf_q[0]};
-    pf_cmd_o.tag.exp_len = 16'(PayloadBytes);
+    pf_cmd_o.tag.exp_len = ObjLenW'(PayloadBytes);
     pf_cmd_o.addr = pf_addr_q;
     pf_cmd_o.beats = DescBeats;
   end
@@ -234,7 +235,7 @@ module hd_jobs_ring
   assign head_idx_o = cons_q;
   assign space_ok_o = space_ok_q;
   assign cons_o = cons_q;
-  assign held_o = 2'(state_q[0] == BufReady) + 2'(state_q[1] == BufReady);
+  assign held_o = PrefetchCountW'(state_q[0] == BufReady) + PrefetchCountW'(state_q[1] == BufReady);
 
   // a read dropped by a DESC_CONS write is still outstanding until its verdict
   always_comb begin
@@ -250,7 +251,7 @@ module hd_jobs_ring
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) admit_i |-> head_valid_o);
 
   a_held_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) held_q <= 2'd2);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_q <= PrefetchCountW'(NumBuffers));
 
   a_grant_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) pf_grant_i |-> pf_valid_o);
