@@ -48,7 +48,7 @@ module hd_jobs_ring
 );
 
   localparam int unsigned NumBuffers = NumDescBuffers;
-  localparam int unsigned ReservedW = 192;
+  localparam int unsigned ReservedW = 176;
   localparam int unsigned KeepW = $bits(hd_desc_t) - ReservedW;
   localparam int unsigned DescWords = (KeepW + Cfg.AxiDataW - 1) / Cfg.AxiDataW;
   localparam int unsigned WideW = DescWords * Cfg.AxiDataW;
