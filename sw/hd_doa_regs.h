@@ -138,6 +138,7 @@
 
 #define HD_RING_CTRL_ENABLE   (1u << 0)
 #define HD_RING_CTRL_PRIORITY(p) (((p) & 7u) << 4)
+#define HD_RING_CTRL_WEIGHTS  (1u << 8)
 #define HD_RING_STATUS_ENABLE (1u << 0)
 #define HD_RING_STATUS_STOPPED (1u << 1)
 #define HD_RING_STATUS_IDLE   (1u << 2)

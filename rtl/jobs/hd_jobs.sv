@@ -76,6 +76,7 @@ module hd_jobs
     input hd_job_t result_job_i,
     input hd_peak_t [Cfg.NumAngles-1:0] result_peaks_i,
     input logic [AngleCountW-1:0] result_count_i,
+    input hd_weights_t result_weights_i,
 
     // records
     output logic rec_valid_o,
@@ -83,6 +84,7 @@ module hd_jobs
     output hd_wr_cmd_t rec_cmd_o,
     output hd_obj_hdr_t rec_hdr_o,
     output hd_rec_payload_t rec_payload_o,
+    output hd_weights_t rec_weights_o,
     input logic wr_done_valid_i,
     input hd_wr_done_t wr_done_i,
 
@@ -90,6 +92,7 @@ module hd_jobs
     input logic st_pending_i,
     input logic st_busy_i,
     input hd_desc_t st_desc_i,
+    input logic st_weights_i,
     output logic st_admit_o,
 
     // safety
@@ -131,6 +134,7 @@ module hd_jobs
   // ring settings and positions
   logic [NumRings-1:0] ring_enable;
   logic [NumRings-1:0] ring_stopped;
+  logic [NumRings-1:0] ring_weights;
   logic [NumRings-1:0][RingPrioW-1:0] ring_prio;
   logic [NumRings-1:0][AxiAddrW-1:0] desc_base;
   logic [NumRings-1:0][RingSizeW-1:0] ring_size;
@@ -211,6 +215,7 @@ module hd_jobs
       .bank_state_i    (bank_state_i),
       .ring_enable_o   (ring_enable),
       .ring_stopped_o  (ring_stopped),
+      .ring_weights_o  (ring_weights),
       .ring_prio_o     (ring_prio),
       .desc_base_o     (desc_base),
       .ring_size_o     (ring_size),
@@ -310,6 +315,7 @@ module hd_jobs
       .rank_floor_i     (rank_floor),
       .ring_enable_i    (ring_enable),
       .ring_prio_i      (ring_prio),
+      .ring_weights_i   (ring_weights),
       .poison_rings_i   (poison_rings_i),
       .head_valid_i     (head_valid),
       .head_desc_i      (head_desc),
@@ -321,6 +327,7 @@ module hd_jobs
       .admit_o          (admit),
       .st_pending_i     (st_pending_i),
       .st_desc_i        (st_desc_i),
+      .st_weights_i     (st_weights_i),
       .st_admit_o       (st_admit_o),
       .bank_state_i     (bank_state_i),
       .cb_busy_i        (cb_busy),
@@ -366,38 +373,40 @@ module hd_jobs
   hd_jobs_rec #(
       .Cfg(Cfg)
   ) u_rec (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .clear_i        (clear),
-      .drain_i        (drain),
-      .safe_state_i   (safe_state_i),
-      .rec_data_id_i  (rec_data_id),
-      .cpl_base_i     (cpl_base),
-      .size_i         (ring_size),
-      .stopped_i      (ring_stopped),
-      .cons_wr_i      (cons_wr),
-      .counter_wr_i   (counter_wr),
-      .wdata_i        (position_wdata),
-      .admit_i        (admit),
-      .result_valid_i (result_valid_i),
-      .result_ready_o (result_ready_o),
-      .result_job_i   (result_job_i),
-      .result_peaks_i (result_peaks_i),
-      .result_count_i (result_count_i),
-      .rec_valid_o    (rec_valid_o),
-      .rec_ready_i    (rec_ready_i),
-      .rec_cmd_o      (rec_cmd_o),
-      .rec_hdr_o      (rec_hdr_o),
-      .rec_payload_o  (rec_payload_o),
-      .wr_done_valid_i(wr_done_valid_i),
-      .wr_done_i      (wr_done_i),
-      .cpl_prod_o     (cpl_prod),
-      .rec_counter_o  (rec_counter),
-      .ring_idle_o    (ring_idle),
-      .stop_o         (ring_stop),
-      .done_event_o   (done_event_o),
-      .rec_retry_o    (rec_retry),
-      .stage_mon_o    (stage_mon_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (clear),
+      .drain_i         (drain),
+      .safe_state_i    (safe_state_i),
+      .rec_data_id_i   (rec_data_id),
+      .cpl_base_i      (cpl_base),
+      .size_i          (ring_size),
+      .stopped_i       (ring_stopped),
+      .cons_wr_i       (cons_wr),
+      .counter_wr_i    (counter_wr),
+      .wdata_i         (position_wdata),
+      .admit_i         (admit),
+      .result_valid_i  (result_valid_i),
+      .result_ready_o  (result_ready_o),
+      .result_job_i    (result_job_i),
+      .result_peaks_i  (result_peaks_i),
+      .result_count_i  (result_count_i),
+      .result_weights_i(result_weights_i),
+      .rec_valid_o     (rec_valid_o),
+      .rec_ready_i     (rec_ready_i),
+      .rec_cmd_o       (rec_cmd_o),
+      .rec_hdr_o       (rec_hdr_o),
+      .rec_payload_o   (rec_payload_o),
+      .rec_weights_o   (rec_weights_o),
+      .wr_done_valid_i (wr_done_valid_i),
+      .wr_done_i       (wr_done_i),
+      .cpl_prod_o      (cpl_prod),
+      .rec_counter_o   (rec_counter),
+      .ring_idle_o     (ring_idle),
+      .stop_o          (ring_stop),
+      .done_event_o    (done_event_o),
+      .rec_retry_o     (rec_retry),
+      .stage_mon_o     (stage_mon_o)
   );
 
   assign fault_o.rec_retry  = rec_retry;
@@ -456,6 +465,8 @@ module hd_jobs
       rec_hdr_o
   ) && $stable(
       rec_payload_o
+  ) && $stable(
+      rec_weights_o
   ));
 
   a_load_req_stable :

@@ -20,6 +20,7 @@ module hd_jobs_admit
     input logic [         QrW-1:0]                rank_floor_i,
     input logic [    NumRings-1:0]                ring_enable_i,
     input logic [    NumRings-1:0][RingPrioW-1:0] ring_prio_i,
+    input logic [    NumRings-1:0]                ring_weights_i,
     input logic [    NumRings-1:0]                poison_rings_i,
 
     // ring heads
@@ -41,6 +42,7 @@ module hd_jobs_admit
     // the self-test has no tag and no reserved bytes
     input  hd_desc_t st_desc_i,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic     st_weights_i,
     output logic     st_admit_o,
 
     // codebook banks
@@ -80,6 +82,16 @@ module hd_jobs_admit
   // room for a full window, a full fill and the longest match pass
   localparam int unsigned BacklogW = AdmitWindowW + 2;
   localparam int unsigned MatchWordsMax = (Cfg.NumCh + Cfg.MatchElems - 1) / Cfg.MatchElems;
+
+  // QR array time of a job. A weights job adds the MVDR pass, whose rows of [R_l | I] are 2N
+  // entries wide and whose N - P recirculated rows wait about 25 cycles per processor before
+  // they enter again.
+  localparam int unsigned QrBasisCycles = Cfg.NumCh * QrW;
+  localparam int unsigned MvdrRowCycles = (2 * Cfg.NumCh > QrW) ? 2 * Cfg.NumCh : QrW;
+  localparam int unsigned RecircRows = (Cfg.NumCh > Cfg.QrProcs) ? Cfg.NumCh - Cfg.QrProcs : 0;
+  localparam int unsigned RecircWait = (RecircRows != 0) ? 25 * Cfg.QrProcs : 0;
+  localparam int unsigned QrWeightsCycles = QrBasisCycles + (Cfg.NumCh + RecircRows) *
+      MvdrRowCycles + RecircWait;
 
   logic [NumRings-1:0] bank_ok;
   logic [NumRings-1:0][FaultCodeW-1:0] fault;
@@ -123,7 +135,10 @@ module hd_jobs_admit
   logic [BacklogW-1:0] backlog_q;
   logic [BacklogW-1:0] backlog_base;
   logic [BacklogW-1:0] job_pass;
+  logic [BacklogW-1:0] job_span;
+  logic [BacklogW-1:0] qr_q;
   logic window_ok;
+  logic [WeightSeqW-1:0] wseq_q;
   logic [NumRings-1:0][SkipW-1:0] skip_q;
   logic [NumCalSets-1:0][CountW-1:0] cal_count_q;
 
@@ -198,6 +213,11 @@ module hd_jobs_admit
     job_d.rank_frac = rank_frac_i;
     job_d.rank_floor = rank_floor_i;
     job_d.slot = sel_poisoned ? '0 : slot_pick;
+    job_d.weights = st_grant ? st_weights_i : ring_weights_i[winner];
+    if (job_d.weights) begin
+      job_d.load_frac = desc.load_frac;
+      job_d.wseq = wseq_q;
+    end
 
     snap_d = '0;
     snap_d.tag.stream = st_grant ? StreamSelfTest : StreamSnap0 + StreamW'(winner);
@@ -318,15 +338,42 @@ module hd_jobs_admit
 
   assign window_ok = backlog_q <= BacklogW'(admit_window_i);
 
+  // A weights job holds the QR array for its MVDR pass after its basis pass, so the next job's
+  // basis pass, and with it its match start, waits for the array. The QR prediction counts down
+  // to the array's free time and stays zero while only DoA jobs are admitted, which leaves their
+  // admission as it was.
+  always_comb begin
+    job_span = job_pass;
+    if (job_d.weights) job_span = BacklogW'(QrWeightsCycles);
+    else if ((qr_q != '0) && (job_pass < BacklogW'(QrBasisCycles)))
+      job_span = BacklogW'(QrBasisCycles);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       backlog_q <= '0;
+      qr_q <= '0;
     end else if (clear_i) begin
       backlog_q <= '0;
+      qr_q <= '0;
     end else if (fire && !sel_poisoned) begin
-      backlog_q <= backlog_base + job_pass - BacklogW'(1);
-    end else if (backlog_q != '0) begin
-      backlog_q <= backlog_q - BacklogW'(1);
+      backlog_q <= backlog_base + job_span - BacklogW'(1);
+      if (job_d.weights) qr_q <= backlog_base + BacklogW'(QrWeightsCycles - 1);
+      else if (qr_q != '0) qr_q <= backlog_base + BacklogW'(QrBasisCycles - 1);
+    end else begin
+      if (backlog_q != '0) backlog_q <= backlog_q - BacklogW'(1);
+      if (qr_q != '0) qr_q <= qr_q - BacklogW'(1);
+    end
+  end
+
+  // weights tokens in admission order
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wseq_q <= '0;
+    end else if (clear_i) begin
+      wseq_q <= '0;
+    end else if (fire && job_d.weights) begin
+      wseq_q <= wseq_q + WeightSeqW'(1);
     end
   end
 
@@ -456,6 +503,8 @@ module hd_jobs_admit
   initial begin
     assert (MatchWordsMax <= 2)
     else $fatal(1, "match pass prediction covers at most two words per codeword");
+    assert (QrWeightsCycles >= 2 * Cfg.BankCodewords)
+    else $fatal(1, "the QR time of a weights job must cover its match pass");
   end
 
   a_job_stable :
@@ -496,6 +545,25 @@ module hd_jobs_admit
   a_window_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     fire && !sel_poisoned |-> backlog_q <= BacklogW'(admit_window_i));
+
+  a_qr_in_backlog :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) qr_q <= backlog_q);
+
+  a_qr_doa_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (qr_q == '0) && (ring_weights_i == '0) && !st_weights_i |=> qr_q == '0);
+
+  a_wseq_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    !clear_i && fire |=> wseq_q == $past(
+      wseq_q
+  ) + WeightSeqW'($past(
+      job_d.weights
+  )));
+
+  a_doa_token_plain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_valid_o && !job_o.weights |-> (job_o.load_frac == '0) && (job_o.wseq == '0));
 
   a_cal_release :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)

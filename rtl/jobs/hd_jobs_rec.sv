@@ -21,14 +21,18 @@ module hd_jobs_rec
     input logic [NumRings-1:0]                admit_i,
 
     // results
-    input  logic                         result_valid_i,
-    output logic                         result_ready_o,
+    input  logic                            result_valid_i,
+    output logic                            result_ready_o,
     // verilator lint_off UNUSEDSIGNAL
     // the shadow configuration of a job is not reported in its record
-    input  hd_job_t                      result_job_i,
+    input  hd_job_t                         result_job_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  hd_peak_t [Cfg.NumAngles-1:0] result_peaks_i,
-    input  logic     [  AngleCountW-1:0] result_count_i,
+    input  hd_peak_t    [Cfg.NumAngles-1:0] result_peaks_i,
+    input  logic        [  AngleCountW-1:0] result_count_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // angles and channels past the build's own are not recorded
+    input  hd_weights_t                     result_weights_i,
+    // verilator lint_on UNUSEDSIGNAL
 
     // records
     output logic            rec_valid_o,
@@ -36,6 +40,7 @@ module hd_jobs_rec
     output hd_wr_cmd_t      rec_cmd_o,
     output hd_obj_hdr_t     rec_hdr_o,
     output hd_rec_payload_t rec_payload_o,
+    output hd_weights_t     rec_weights_o,
     input  logic            wr_done_valid_i,
     input  hd_wr_done_t     wr_done_i,
 
@@ -53,6 +58,8 @@ module hd_jobs_rec
   localparam int unsigned Window = 1 << WrTagW;
   localparam int unsigned InFlightW = RingPtrW + 1;
   localparam int unsigned SlotShift = $clog2(RecordBytes);
+  localparam int unsigned LongBytes = weights_rec_bytes(Cfg.NumAngles, Cfg.NumCh);
+  localparam int unsigned LongSlotShift = $clog2(LongBytes);
 
   typedef struct packed {
     logic [RingW-1:0]        ring;
@@ -65,7 +72,15 @@ module hd_jobs_rec
     logic                    low_rank;
     logic [AngleCountW-1:0]  count;
     hd_peak_t [MaxPeaks-1:0] peaks;
+    logic                    weights;
+    hd_wstatus_e             wstatus;
   } result_t;
+
+  // weights of the build's own angles and channels
+  typedef struct packed {
+    logic [Cfg.NumAngles-1:0][WeightExpW-1:0] exponent;
+    hd_cplx16_t [Cfg.NumAngles-1:0][Cfg.NumCh-1:0] weight;
+  } weights_t;
 
   logic    res_valid_q;
   result_t res_q;
@@ -78,12 +93,16 @@ module hd_jobs_rec
   logic [RingPtrW-1:0] res_slot_mask;
   logic [AxiAddrW-1:0] res_addr;
   logic [RingW-1:0] ring;
+  weights_t res_weights_q;
+  weights_t res_weights_d;
+  logic res_weights_ok;
 
   logic rec_valid_q;
   hd_wr_cmd_t rec_cmd_q;
   hd_obj_hdr_t rec_hdr_q;
   hd_rec_payload_t rec_payload_q;
   hd_rec_payload_t payload_d;
+  weights_t rec_weights_q;
   logic rec_load;
 
   logic [NumRings-1:0][RingPtrW-1:0] cpl_prod_q;
@@ -108,6 +127,32 @@ module hd_jobs_rec
     res_d.low_rank = result_job_i.low_rank;
     res_d.count = result_count_i;
     for (int p = 0; p < Cfg.NumAngles; p++) res_d.peaks[p] = result_peaks_i[p];
+    res_d.weights = result_job_i.weights;
+    if (result_job_i.weights && (result_job_i.fault == FaultNone) && (result_count_i != '0))
+      res_d.wstatus = result_weights_i.status;
+    else res_d.wstatus = WeightsNone;
+  end
+
+  // weights only for a long record with status ok, zero past the job's angles and channels
+  assign res_weights_ok = res_d.wstatus == WeightsOk;
+
+  always_comb begin
+    res_weights_d = '0;
+    for (int k = 0; k < Cfg.NumAngles; k++) begin
+      if (res_weights_ok && (AngleCountW'(k) < result_count_i)) begin
+        res_weights_d.exponent[k] = result_weights_i.exponent[k];
+        for (int n = 0; n < Cfg.NumCh; n++) begin
+          if (NumChW'(n) < result_job_i.num_ch) begin
+            res_weights_d.weight[k][n] = result_weights_i.weight[k][n];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) res_weights_q <= '0;
+    else if (res_take) res_weights_q <= res_weights_d;
   end
 
   assign result_ready_o = !res_valid_q || res_leave;
@@ -136,7 +181,8 @@ module hd_jobs_rec
   assign res_drop = res_q.self_test || res_stopped;
   assign res_window_ok = ((res_q.ring_idx - cpl_prod_q[ring]) >> WrTagW) == '0;
   assign res_slot_mask = RingPtrW'(((RingPtrW + 1)'(1) << size_i[ring]) - (RingPtrW + 1)'(1));
-  assign res_addr = cpl_base_i[ring] + (AxiAddrW'(res_q.ring_idx & res_slot_mask) << SlotShift);
+  assign res_addr = cpl_base_i[ring] + (AxiAddrW'(res_q.ring_idx & res_slot_mask) <<
+      (res_q.weights ? LongSlotShift : SlotShift));
   assign rec_load = res_valid_q && !res_drop && res_window_ok && !drain_i && !safe_state_i &&
       (!rec_valid_q || rec_ready_i);
   assign res_leave = res_valid_q && (res_drop || rec_load);
@@ -148,6 +194,7 @@ module hd_jobs_rec
     payload_d.ring_index = res_q.ring_idx;
     payload_d.fault = res_q.fault;
     payload_d.status[RecStatusFault] = res_q.fault != FaultNone;
+    payload_d.status[RecStatusWeights+:$bits(hd_wstatus_e)] = res_q.wstatus;
     if (res_q.fault == FaultNone) begin
       payload_d.status[RecStatusLowRank] = res_q.low_rank;
       payload_d.rank = RecFieldW'(res_q.rank);
@@ -170,6 +217,7 @@ module hd_jobs_rec
       rec_cmd_q <= '0;
       rec_hdr_q <= '0;
       rec_payload_q <= '0;
+      rec_weights_q <= '0;
     end else if (clear_i) begin
       rec_valid_q <= 1'b0;
       rec_cmd_q <= '0;
@@ -178,15 +226,18 @@ module hd_jobs_rec
     end else begin
       if (rec_load) begin
         rec_valid_q <= 1'b1;
+        rec_cmd_q.weights <= res_q.weights;
         rec_cmd_q.ring <= ring;
         rec_cmd_q.tag <= res_q.ring_idx[WrTagW-1:0];
         rec_cmd_q.addr <= res_addr;
         rec_hdr_q.data_id <= rec_data_id_i[ring];
         rec_hdr_q.counter <= counter_q[ring];
-        rec_hdr_q.length <= ObjLenW'(PayloadBytes);
+        rec_hdr_q.length <= res_q.weights ? ObjLenW'(LongBytes - ObjHeaderBytes) :
+            ObjLenW'(PayloadBytes);
         rec_hdr_q.flags <= ObjFlagsW'(ring);
         rec_hdr_q.crc <= '0;
         rec_payload_q <= payload_d;
+        rec_weights_q <= res_weights_q;
       end else if (rec_ready_i) begin
         rec_valid_q <= 1'b0;
       end
@@ -258,6 +309,16 @@ module hd_jobs_rec
   assign rec_cmd_o = rec_cmd_q;
   assign rec_hdr_o = rec_hdr_q;
   assign rec_payload_o = rec_payload_q;
+
+  always_comb begin
+    rec_weights_o = '0;
+    rec_weights_o.status =
+        hd_wstatus_e'(rec_payload_q.status[RecStatusWeights+:$bits(hd_wstatus_e)]);
+    for (int k = 0; k < Cfg.NumAngles; k++) begin
+      rec_weights_o.exponent[k] = rec_weights_q.exponent[k];
+      for (int n = 0; n < Cfg.NumCh; n++) rec_weights_o.weight[k][n] = rec_weights_q.weight[k][n];
+    end
+  end
   assign cpl_prod_o = cpl_prod_q;
   assign rec_counter_o = counter_q;
   assign done_event_o = done_event_q;
@@ -275,6 +336,24 @@ module hd_jobs_rec
   ) && $stable(
       rec_payload_o
   ));
+
+  a_weights_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    !clear_i && rec_valid_o && !rec_ready_i |=> $stable(
+      rec_weights_o
+  ));
+
+  a_short_no_weights :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rec_valid_o && !rec_cmd_o.weights |-> rec_weights_o == '0);
+
+  a_weights_only_ok :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rec_valid_o && (rec_weights_o.status != WeightsOk) |-> rec_weights_o.weight == '0);
+
+  a_fault_no_wstatus :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rec_valid_o && (rec_payload_o.fault != FaultNone) |-> rec_weights_o.status == WeightsNone);
 
   a_no_record_safe :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_load |-> !safe_state_i && !drain_i);

@@ -58,6 +58,7 @@ module hd_jobs_regs
     // ring settings
     output logic [NumRings-1:0]                ring_enable_o,
     output logic [NumRings-1:0]                ring_stopped_o,
+    output logic [NumRings-1:0]                ring_weights_o,
     output logic [NumRings-1:0][RingPrioW-1:0] ring_prio_o,
     output logic [NumRings-1:0][ AxiAddrW-1:0] desc_base_o,
     output logic [NumRings-1:0][RingSizeW-1:0] ring_size_o,
@@ -141,6 +142,7 @@ module hd_jobs_regs
   logic                                   size_busy;
   logic                                   base_busy;
   logic                                   enable_stopped;
+  logic                                   weights_busy;
   logic           [   ProgBits-1:0]       state_refused;
   logic                                   value_refused;
   logic                                   cal_defined;
@@ -317,6 +319,10 @@ module hd_jobs_regs
   assign base_busy = ring_enable_o[ring] || ring_reading_i[ring];
   assign enable_stopped = wdata[0] && ring_stopped_o[ring];
 
+  // The record stride follows WEIGHTS, so it changes only on a ring that is disabled, also in the
+  // written value, and has no job in flight.
+  assign weights_busy = (wdata[RingCtrlWeights] != ring_weights_o[ring]) && (ring_busy || wdata[0]);
+
   // a write met by running state is decided here once, for both pslverr and PROG_ERROR
   always_comb begin
     state_refused = '0;
@@ -333,7 +339,7 @@ module hd_jobs_regs
         endcase
       end else if (in_ring) begin
         unique case (ring_offset)
-          OffRingCtrl[5:0]: state_refused[3'(ring)] = enable_stopped;
+          OffRingCtrl[5:0]: state_refused[3'(ring)] = enable_stopped || weights_busy;
           OffDescBaseLo[5:0], OffDescBaseHi[5:0]: state_refused[3'(ring)] = base_busy;
           OffRingSize[5:0]: begin
             state_refused[3'(ring)] = size_busy;
@@ -558,6 +564,7 @@ module hd_jobs_regs
       .read_only_o     (ring_read_only),
       .ring_enable_o   (ring_enable_o),
       .ring_stopped_o  (ring_stopped_o),
+      .ring_weights_o  (ring_weights_o),
       .ring_prio_o     (ring_prio_o),
       .desc_base_o     (desc_base_o),
       .ring_size_o     (ring_size_o),
@@ -616,6 +623,16 @@ module hd_jobs_regs
 
   a_clear_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear_o |=> !clear_o);
+
+  a_weights_idle_ring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((ring_weights_o ^ $past(
+      ring_weights_o
+  )) & ($past(
+      ring_enable_o
+  ) | ~$past(
+      ring_idle_i
+  ) | ring_enable_o)) == '0);
 
   a_clear_after_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(

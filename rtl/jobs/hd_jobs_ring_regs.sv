@@ -18,6 +18,7 @@ module hd_jobs_ring_regs
     // ring settings
     output logic [NumRings-1:0]                ring_enable_o,
     output logic [NumRings-1:0]                ring_stopped_o,
+    output logic [NumRings-1:0]                ring_weights_o,
     output logic [NumRings-1:0][RingPrioW-1:0] ring_prio_o,
     output logic [NumRings-1:0][ AxiAddrW-1:0] desc_base_o,
     output logic [NumRings-1:0][RingSizeW-1:0] ring_size_o,
@@ -40,6 +41,7 @@ module hd_jobs_ring_regs
 
   logic [NumRings-1:0]       ring_enable_q;
   logic [NumRings-1:0]       ring_stopped_q;
+  logic [NumRings-1:0]       ring_weights_q;
   logic [NumRings-1:0][ 2:0] ring_prio_q;
   logic [NumRings-1:0][31:6] desc_base_lo_q;
   logic [NumRings-1:0][ 7:0] desc_base_hi_q;
@@ -62,7 +64,11 @@ module hd_jobs_ring_regs
     addr_ok = 1'b1;
     read_only = 1'b0;
     unique case (offset_i)
-      OffRingCtrl[5:0]: rdata = {25'b0, ring_prio_q[ring_i], 3'b0, ring_enable_q[ring_i]};
+      OffRingCtrl[5:0]: begin
+        rdata[0] = ring_enable_q[ring_i];
+        rdata[6:4] = ring_prio_q[ring_i];
+        rdata[RingCtrlWeights] = ring_weights_q[ring_i];
+      end
       OffDescBaseLo[5:0]: rdata = {desc_base_lo_q[ring_i], 6'b0};
       OffDescBaseHi[5:0]: rdata = {24'b0, desc_base_hi_q[ring_i]};
       OffRingSize[5:0]: rdata = {28'b0, ring_size_q[ring_i]};
@@ -97,6 +103,7 @@ module hd_jobs_ring_regs
     if (!rst_ni) begin
       ring_enable_q <= '0;
       ring_stopped_q <= '0;
+      ring_weights_q <= '0;
       ring_prio_q <= '0;
       desc_base_lo_q <= '0;
       desc_base_hi_q <= '0;
@@ -117,7 +124,8 @@ module hd_jobs_ring_regs
         unique case (offset_i)
           OffRingCtrl[5:0]: begin
             ring_enable_q[ring_i] <= wdata_i[0];
-            ring_prio_q[ring_i]   <= wdata_i[6:4];
+            ring_prio_q[ring_i] <= wdata_i[6:4];
+            ring_weights_q[ring_i] <= wdata_i[RingCtrlWeights];
           end
           OffDescBaseLo[5:0]: desc_base_lo_q[ring_i] <= wdata_i[31:6];
           OffDescBaseHi[5:0]: desc_base_hi_q[ring_i] <= wdata_i[7:0];
@@ -164,6 +172,7 @@ module hd_jobs_ring_regs
   assign read_only_o = read_only;
   assign ring_enable_o = ring_enable_q;
   assign ring_stopped_o = ring_stopped_q;
+  assign ring_weights_o = ring_weights_q;
   assign ring_prio_o = ring_prio_q;
   assign ring_size_o = ring_size_q;
   assign desc_prod_o = desc_prod_q;

@@ -238,16 +238,22 @@ module hd_doa
       .result_job_i     (result_job),
       .result_peaks_i   (result_peaks),
       .result_count_i   (result_count),
+      .result_weights_i ('0),
       .rec_valid_o      (rec_valid),
       .rec_ready_i      (rec_ready),
       .rec_cmd_o        (rec_cmd),
       .rec_hdr_o        (rec_hdr),
       .rec_payload_o    (rec_payload),
+      // verilator lint_off PINCONNECTEMPTY
+      // the weights of a long record have no reader until record assembly takes them
+      .rec_weights_o    (),
+      // verilator lint_on PINCONNECTEMPTY
       .wr_done_valid_i  (wr_done_valid),
       .wr_done_i        (wr_done),
       .st_pending_i     (st_pending),
       .st_busy_i        (st_busy),
       .st_desc_i        (st_desc),
+      .st_weights_i     (1'b0),
       .st_admit_o       (st_admit),
       .safe_state_i     (safe_state),
       .poison_rings_i   (poison_rings),
