@@ -8,16 +8,23 @@ module tb;
   localparam hd_cfg_t Cfg = HdCfgSmall;
   localparam logic [31:0] ResetCredit = 32'h5;
   localparam logic [31:0] ResetAdmitWindow = 32'h03B0_FFFF;
+  localparam int unsigned LongRecordBytes = 172;
+  localparam int unsigned LongSlotBytes = 256;
+  localparam int unsigned WeightsQrCycles = 640;
 `else
   localparam hd_cfg_t Cfg = HdCfgLarge;
   localparam logic [31:0] ResetCredit = 32'h4;
   localparam logic [31:0] ResetAdmitWindow = 32'h06E0_0834;
+  localparam int unsigned LongRecordBytes = 336;
+  localparam int unsigned LongSlotBytes = 512;
+  localparam int unsigned WeightsQrCycles = 1400;
 `endif
+  localparam int unsigned BasisQrCycles = Cfg.NumCh * 27;
   localparam logic [31:0] ResetRankFloor = 32'h14;
 
   localparam int unsigned DataW = Cfg.AxiDataW;
   localparam int unsigned BusBytes = DataW / 8;
-  localparam longint unsigned WatchdogCycles = 200_000;
+  localparam longint unsigned WatchdogCycles = 400_000;
   localparam int unsigned MaxErrors = 20;
   localparam logic [39:0] DescBase0 = 40'h12_1000_0000;
   localparam logic [39:0] CplBase0 = 40'h34_2000_0000;
@@ -71,6 +78,8 @@ module tb;
   hd_job_t result_job = '0;
   hd_peak_t [Cfg.NumAngles-1:0] result_peaks = '0;
   logic [2:0] result_count = '0;
+  hd_weights_t result_weights = '0;
+  hd_weights_t rec_weights;
   logic rec_valid;
   logic rec_ready = 1'b0;
   hd_wr_cmd_t rec_cmd;
@@ -86,6 +95,7 @@ module tb;
   logic st_pending = 1'b0;
   logic st_busy = 1'b0;
   hd_desc_t st_desc = '0;
+  logic st_weights = 1'b0;
   logic st_admit;
 
   always #1 clk = ~clk;
@@ -141,16 +151,19 @@ module tb;
     .result_job_i     (result_job),
     .result_peaks_i   (result_peaks),
     .result_count_i   (result_count),
+    .result_weights_i (result_weights),
     .rec_valid_o      (rec_valid),
     .rec_ready_i      (rec_ready),
     .rec_cmd_o        (rec_cmd),
     .rec_hdr_o        (rec_hdr),
     .rec_payload_o    (rec_payload),
+    .rec_weights_o    (rec_weights),
     .wr_done_valid_i  (wr_done_valid),
     .wr_done_i        (wr_done),
     .st_pending_i     (st_pending),
     .st_busy_i        (st_busy),
     .st_desc_i        (st_desc),
+    .st_weights_i     (st_weights),
     .st_admit_o       (st_admit),
     .safe_state_i     (safe_state),
     .poison_rings_i   (poison_rings),
@@ -192,6 +205,8 @@ module tb;
   bit cal_held_seen = 1'b0;
   int unsigned cfg_rejects = 0;
   int unsigned done_events[NumRings];
+  bit ring_weights_model[NumRings];
+  int unsigned wseq_model = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -206,7 +221,8 @@ module tb;
     return $sformatf(
         {
           "ring %0d idx %0d fault %02h tag %08h n %0d kb %0d k %0d s %0d l %0d v %0d ",
-          "bank %0d/%0b cal %0d/%0b fb %0b cw %0d thr %04h frac %04h floor %05h slot %0d"
+          "bank %0d/%0b cal %0d/%0b fb %0b cw %0d thr %04h frac %04h floor %05h slot %0d ",
+          "weights %0b load %04h wseq %0d"
         },
         t.ring,
         t.ring_idx,
@@ -227,7 +243,10 @@ module tb;
         t.thr_frac,
         t.rank_frac,
         t.rank_floor,
-        t.slot
+        t.slot,
+        t.weights,
+        t.load_frac,
+        t.wseq
     );
   endfunction
 
@@ -267,6 +286,7 @@ module tb;
     d.flags = 8'(index % 4);
     d.cw_count = 16'(Cfg.BankCodewords);
     d.thr_frac = 16'h4000 + 16'(index);
+    d.load_frac = 16'h0800 + 16'(index);
     return d;
   endfunction
 
@@ -304,6 +324,8 @@ module tb;
     t.fault = f;
     t.tag = d.tag;
     expect_fields(t, d, f);
+    t.weights = ring_weights_model[ring];
+    if (t.weights) t.load_frac = d.load_frac;
     expect_job[ring].push_back(t);
     if (f == 0) begin
       c.tag.stream = 4'(4 + ring);
@@ -501,6 +523,28 @@ module tb;
     end
   end
 
+  // angles of a result: a weights job of tag 7 has none, and one with tag bit 1 has every angle
+  function automatic int unsigned result_count_of(hd_job_t t);
+    if (t.fault != 0) return 0;
+    if (t.weights && t.tag[2:0] == 3'd7) return 0;
+    if (t.weights && t.tag[1]) return Cfg.NumAngles;
+    return Cfg.NumAngles - 1;
+  endfunction
+
+  // weights on every entry of the port, also on those that the record must leave zero
+  function automatic hd_weights_t weights_pattern(hd_job_t t);
+    hd_weights_t w;
+    w.status = t.tag[0] ? WeightsSingular : WeightsOk;
+    for (int k = 0; k < WeightsMaxAngles; k++) begin
+      w.exponent[k] = t.tag[7:0] + 8'(3 * k + 1);
+      for (int n = 0; n < WeightsMaxCh; n++) begin
+        w.weight[k][n].re = t.tag[15:0] ^ 16'(256 * k + n + 1);
+        w.weight[k][n].im = ~t.tag[15:0] + 16'(17 * n + k);
+      end
+    end
+    return w;
+  endfunction
+
   // pipeline stand-in: takes tokens, returns credits and slots, produces results in order
   hd_job_t pipe_q[$];
 
@@ -518,6 +562,7 @@ module tb;
         end else begin
           e = expect_st_job.pop_front();
           e.slot = job.slot;
+          if (e.weights) e.wseq = WeightSeqW'(wseq_model++);
           if (job !== e)
             fail($sformatf("self-test job\n  got      %s\n  expected %s", job_str(job),
                            job_str(e)));
@@ -527,6 +572,7 @@ module tb;
       end else begin
         e = expect_job[r].pop_front();
         e.slot = job.slot;
+        if (e.weights) e.wseq = WeightSeqW'(wseq_model++);
         if (job !== e)
           fail($sformatf("job\n  got      %s\n  expected %s", job_str(job), job_str(e)));
       end
@@ -558,7 +604,8 @@ module tb;
       t.exponent = t.fault == 0 ? -8'sd2 : 8'sd0;
       t.low_rank = t.fault == 0 && t.num_basis > 3;
       result_job   <= t;
-      result_count <= t.fault == 0 ? 3'(Cfg.NumAngles - 1) : 3'd0;
+      result_count <= 3'(result_count_of(t));
+      result_weights <= weights_pattern(t);
       for (int p = 0; p < Cfg.NumAngles; p++) begin
         result_peaks[p].index <= CodeIdxW'(t.tag[7:0] + p);
         result_peaks[p].offset <= 16'(100 * p - 50);
@@ -574,24 +621,36 @@ module tb;
   end
 
   // expected record of a result
-  function automatic void expect_record(hd_job_t t, output hd_wr_cmd_t c, output hd_obj_hdr_t h,
-                                        output hd_rec_payload_t p);
+  function automatic void expect_record(hd_job_t t, hd_weights_t w, output hd_wr_cmd_t c,
+                                        output hd_obj_hdr_t h, output hd_rec_payload_t p,
+                                        output hd_weights_t ew);
     int unsigned r = t.ring;
-    int unsigned count = t.fault == 0 ? Cfg.NumAngles - 1 : 0;
+    int unsigned count = result_count_of(t);
+    int unsigned slot_bytes = t.weights ? LongSlotBytes : 64;
+    logic [1:0] wstatus = (t.weights && t.fault == 0 && count != 0) ? w.status : 2'd0;
     c = '0;
     h = '0;
     p = '0;
+    ew = '0;
+    c.weights = t.weights;
     c.ring = t.ring;
     c.tag = t.ring_idx[3:0];
-    c.addr = CplBase0 + 40'h100_0000 * r + 64 * (t.ring_idx % (1 << ring_size_log2[r]));
+    c.addr = CplBase0 + 40'h100_0000 * r + slot_bytes * (t.ring_idx % (1 << ring_size_log2[r]));
     h.data_id = rec_id_model[r];
     h.counter = rec_counter_model[r];
-    h.length = 16'd48;
+    h.length = t.weights ? 16'(LongRecordBytes - 16) : 16'd48;
     h.flags = 32'(r);
     p.tag = t.tag;
     p.ring_index = t.ring_idx;
     p.fault = t.fault;
-    p.status = {6'b0, t.fault != 0, t.fault == 0 && t.num_basis > 3};
+    p.status = {4'b0, wstatus, t.fault != 0, t.fault == 0 && t.num_basis > 3};
+    ew.status = hd_wstatus_e'(wstatus);
+    if (wstatus == WeightsOk) begin
+      for (int k = 0; k < count; k++) begin
+        ew.exponent[k] = w.exponent[k];
+        for (int n = 0; n < t.num_ch; n++) ew.weight[k][n] = w.weight[k][n];
+      end
+    end
     if (t.fault == 0) begin
       p.rank = 8'd3;
       p.peak_count = 8'(count);
@@ -607,11 +666,14 @@ module tb;
 
   // record sink and write completions
   hd_job_t rec_expect[NumRings][$];
+  hd_weights_t rec_wexpect[NumRings][$];
   hd_wr_cmd_t done_q[$];
 
   always @(posedge clk) begin
-    if (rst_n && result_valid && result_ready && !result_job.self_test)
+    if (rst_n && result_valid && result_ready && !result_job.self_test) begin
       rec_expect[result_job.ring].push_back(result_job);
+      rec_wexpect[result_job.ring].push_back(result_weights);
+    end
   end
 
   always @(posedge clk) begin
@@ -621,14 +683,18 @@ module tb;
       hd_wr_cmd_t ec;
       hd_obj_hdr_t eh;
       hd_rec_payload_t ep;
+      hd_weights_t ew;
       r = rec_cmd.ring;
       if (rec_expect[r].size() == 0) begin
         fail($sformatf("unexpected record on ring %0d", r));
       end else begin
-        expect_record(rec_expect[r].pop_front(), ec, eh, ep);
+        expect_record(rec_expect[r].pop_front(), rec_wexpect[r].pop_front(), ec, eh, ep, ew);
         if (rec_cmd !== ec) fail($sformatf("record cmd %p, expected %p", rec_cmd, ec));
         if (rec_hdr !== eh) fail($sformatf("record header %p, expected %p", rec_hdr, eh));
         if (rec_payload !== ep) fail($sformatf("record payload %p, expected %p", rec_payload, ep));
+        if (rec_weights !== ew)
+          fail($sformatf("record weights of ring %0d index %0d, status %0d expected %0d", r,
+                         ep.ring_index, rec_weights.status, ew.status));
         rec_counter_model[r]++;
         records_seen[r]++;
       end
@@ -669,6 +735,70 @@ module tb;
     if (rst_n && jobs_fault.rec_retry) retry_pulses++;
     if (rst_n && jobs_fault.prog_error) prog_pulses++;
   end
+
+  always @(posedge clk) if (rst_n && clear) wseq_model = 0;
+
+  // Admission spacing against a model of the predicted backlog: the match pass of a DoA job, the
+  // QR time of a weights job, and the basis pass of a DoA job while the QR time of a weights job
+  // is still counted. A job is admitted only once its predicted start lies within the window, and
+  // when the window is what holds it, within a few cycles of that.
+  localparam int unsigned SpacingSlack = 32;
+  localparam int unsigned WindowBound = 250;
+  bit spacing_on = 1'b0;
+  int unsigned spacing_checked = 0;
+  longint z_match = 0;
+  longint z_qr = 0;
+  longint last_fire = -1;
+  longint window_cycles = 0;
+  longint fill_cycles = 0;
+  longint spacings[$];
+  logic job_valid_prev = 1'b0;
+
+  always @(posedge clk) begin
+    job_valid_prev <= job_valid;
+    if (rst_n && spacing_on && job_valid && !job_valid_prev && job.fault == 0) begin
+      longint fire, backlog, qr, base, pass, span;
+      fire = longint'(cycle);
+      backlog = (z_match > fire) ? z_match - fire : 0;
+      qr = (z_qr > fire) ? z_qr - fire : 0;
+      base = (backlog > fill_cycles) ? backlog : fill_cycles;
+      pass = longint'(job.cw_count) * ((job.num_ch > Cfg.MatchElems) ? 2 : 1);
+      span = pass;
+      if (job.weights) span = WeightsQrCycles;
+      else if (qr > 0 && pass < BasisQrCycles) span = BasisQrCycles;
+      if (backlog > window_cycles)
+        fail($sformatf("job of ring %0d admitted with a backlog of %0d", job.ring, backlog));
+      if (last_fire >= 0) begin
+        longint open;
+        open = z_match - window_cycles;
+        spacings.push_back(fire - last_fire);
+        if (open > last_fire + WindowBound) begin
+          spacing_checked++;
+          if (fire > open + SpacingSlack)
+            fail($sformatf("job of ring %0d admitted %0d cycles after the window opened",
+                           job.ring, fire - open));
+        end
+      end
+      z_match = fire + base + span;
+      if (job.weights) z_qr = fire + base + WeightsQrCycles;
+      else if (qr > 0) z_qr = fire + base + BasisQrCycles;
+      last_fire = fire;
+    end
+  end
+
+  task automatic spacing_start();
+    repeat (8000) @(posedge clk);
+    z_match = 0;
+    z_qr = 0;
+    last_fire = -1;
+    spacings.delete();
+    spacing_on = 1'b1;
+  endtask
+
+  task automatic wait_idle(int unsigned ring);
+    logic [31:0] value;
+    do rd(ring_reg(ring, OffRingStatus), value); while (!value[2]);
+  endtask
 
   // the safety unit withdraws a self-test once it is admitted
   always @(posedge clk) begin
@@ -720,7 +850,7 @@ module tb;
   endtask
 
   // a self-test setup and the token and snapshot read it should give
-  task automatic place_st(hd_desc_t d);
+  task automatic place_st(hd_desc_t d, bit weights = 1'b0);
     hd_job_t t = '0;
     hd_rd_cmd_t c = '0;
     logic [7:0] f = expect_fault(d, E2eOk, 1'b0);
@@ -729,6 +859,8 @@ module tb;
     t.self_test = 1'b1;
     t.fault = f;
     expect_fields(t, d, f);
+    t.weights = weights;
+    if (weights) t.load_frac = d.load_frac;
     expect_st_job.push_back(t);
     if (f == 0) begin
       c.tag.stream = StreamSelfTest;
@@ -742,6 +874,7 @@ module tb;
       st_skip_model++;
     end
     st_desc <= d;
+    st_weights <= weights;
   endtask
 
   function automatic hd_desc_t st_good_desc(int unsigned bank);
@@ -944,6 +1077,7 @@ module tb;
     if (records_seen[1] < 8) fail("records before the failure were not written");
     for (int r = 0; r < NumRings; r++) begin
       rec_expect[r].delete();
+      rec_wexpect[r].delete();
       expect_job[r].delete();
       expect_snap[r].delete();
     end
@@ -1302,6 +1436,7 @@ module tb;
       rd_check(ring_reg(1, OffCplProd), 32'd5);
       for (int r = 0; r < NumRings; r++) begin
         rec_expect[r].delete();
+        rec_wexpect[r].delete();
         expect_job[r].delete();
         expect_snap[r].delete();
       end
@@ -1407,6 +1542,140 @@ module tb;
       wait_cpl(2, 16'd25);
     end
     $display("dropped descriptor read done");
+
+    // WEIGHTS is refused on a live ring, in the write that disables it, with a job in flight and
+    // in a write that enables it, and taken on a disabled idle ring
+    begin
+      int unsigned pulses;
+      int unsigned clears;
+      int unsigned admits;
+      wr(ring_reg(3, OffRingCtrl), 32'h0);
+      wait_idle(3);
+      wr(RegProgError, 32'h7F);
+      wr(ring_reg(3, OffDescProd), 32'd0);
+      wr(ring_reg(3, OffDescCons), 32'd0);
+      wr(ring_reg(3, OffCplHostCons), 32'd0);
+      wr(ring_reg(3, OffRecCounter), 32'h300);
+      rec_counter_model[3] = 16'h300;
+      pulses = prog_pulses;
+      wr(ring_reg(3, OffRingCtrl), 32'h31);
+      wr(ring_reg(3, OffRingCtrl), 32'h131, 1'b1);
+      rd_check(ring_reg(3, OffRingCtrl), 32'h31);
+      wr(ring_reg(3, OffRingCtrl), 32'h130, 1'b1);
+      rd_check(ring_reg(3, OffRingCtrl), 32'h31);
+      hold_done = 1'b1;
+      place(3, 0, good_desc(3, 0), E2eOk);
+      wr(ring_reg(3, OffDescProd), 32'd1);
+      do rd(ring_reg(3, OffDescCons), value); while (value[15:0] != 16'd1);
+      wr(ring_reg(3, OffRingCtrl), 32'h30);
+      rd_check(ring_reg(3, OffRingStatus), 32'h0, 32'h7);
+      wr(ring_reg(3, OffRingCtrl), 32'h130, 1'b1);
+      rd_check(ring_reg(3, OffRingCtrl), 32'h30);
+      hold_done = 1'b0;
+      wait_cpl(3, 16'd1);
+      rd_check(ring_reg(3, OffRingStatus), 32'h4, 32'h7);
+      wr(ring_reg(3, OffRingCtrl), 32'h131, 1'b1);
+      rd_check(ring_reg(3, OffRingCtrl), 32'h30);
+      repeat (4) @(posedge clk);
+      if (prog_pulses != pulses + 4)
+        fail($sformatf("%0d refused WEIGHTS writes reported, expected 4", prog_pulses - pulses));
+      rd_check(RegProgError, 32'h8);
+      wr(RegProgError, 32'h8);
+      wr(ring_reg(3, OffRingCtrl), 32'h130);
+      ring_weights_model[3] = 1'b1;
+      rd_check(ring_reg(3, OffRingCtrl), 32'h130);
+      repeat (4) @(posedge clk);
+      if (prog_pulses != pulses + 4) fail("WEIGHTS taken on an idle ring raised a programming error");
+      $display("weights refusal done");
+
+      // tokens and long records of a weights ring, with poisoned jobs, a job without peaks and
+      // one with fewer channels, beside a self-test with WEIGHTS
+      for (int i = 1; i < 11; i++) begin
+        d = good_desc(3, i);
+        case (i)
+          3: d.num_basis = d.num_ch + 1;
+          4: d.num_ch = 8'(Cfg.NumCh - 3);
+          6: d.bank = 8'(InvalidBank);
+          default: ;
+        endcase
+        place(3, i, d, (i == 2) ? E2eCrc : E2eOk);
+      end
+      admits = st_admits;
+      d = st_good_desc(0);
+      place_st(d, 1'b1);
+      st_pending <= 1'b1;
+      wait (st_admits == admits + 1);
+      wr(ring_reg(3, OffDescProd), 32'd11);
+      wr(ring_reg(3, OffRingCtrl), 32'h131);
+      wait_cpl(3, 16'd11);
+      st_weights <= 1'b0;
+      rd_check(ring_reg(3, OffRingCtrl), 32'h131);
+      if (wseq_model != 11) fail($sformatf("%0d weights tokens, expected 11", wseq_model));
+      $display("weights records done");
+
+      // the engine clear restarts the sequence of weights tokens, and WEIGHTS stays set
+      clears = clear_pulses;
+      wr(RegCtrl, 32'h3);
+      wait (clear_pulses == clears + 1);
+      rd_check(RegCtrl, 32'h1);
+      rd_check(ring_reg(3, OffRingCtrl), 32'h130);
+      if (wseq_model != 0) fail("weights sequence model not cleared");
+      wr(ring_reg(3, OffDescCons), 32'd11);
+      wr(ring_reg(3, OffCplHostCons), 32'd11);
+      wr(ring_reg(2, OffDescCons), 32'd25);
+      for (int i = 11; i < 13; i++) place(3, i, good_desc(3, i), E2eOk);
+      wr(ring_reg(3, OffDescProd), 32'd13);
+      wr(ring_reg(3, OffRingCtrl), 32'h131);
+      wait_cpl(3, 16'd13);
+      if (wseq_model != 2) fail($sformatf("%0d weights tokens after the clear", wseq_model));
+      $display("weights sequence done");
+
+      // admission spacing: DoA jobs alone, weights jobs alone, then both in turn with short DoA
+      // passes that the basis pass after a weights job outlasts
+      fill_cycles = longint'(ResetAdmitWindow[31:16]);
+      window_cycles = fill_cycles + 340;
+      wr(RegAdmitWindow, {16'(fill_cycles), 16'(window_cycles)});
+      wr(ring_reg(2, OffCplHostCons), 32'd25);
+      wr(ring_reg(2, OffRingCtrl), 32'h31);
+      spacing_start();
+      for (int i = 25; i < 30; i++) place(2, i, good_desc(2, i), E2eOk);
+      wr(ring_reg(2, OffDescProd), 32'd30);
+      wait_cpl(2, 16'd30);
+      spacing_on = 1'b0;
+      $display("DoA spacing %p", spacings);
+
+      wr(ring_reg(3, OffCplHostCons), 32'd13);
+      spacing_start();
+      for (int i = 13; i < 18; i++) place(3, i, good_desc(3, i), E2eOk);
+      wr(ring_reg(3, OffDescProd), 32'd18);
+      wait_cpl(3, 16'd18);
+      spacing_on = 1'b0;
+      $display("weights spacing %p", spacings);
+      if (spacings.size() != 4 || spacings[3] < WeightsQrCycles ||
+          spacings[3] > WeightsQrCycles + SpacingSlack)
+        fail($sformatf("weights jobs not admitted every %0d cycles", WeightsQrCycles));
+
+      wr(ring_reg(2, OffCplHostCons), 32'd30);
+      wr(ring_reg(3, OffCplHostCons), 32'd18);
+      spacing_start();
+      for (int i = 30; i < 34; i++) begin
+        d = good_desc(2, i);
+        if (i % 2 == 0) d.cw_count = 16'(Cfg.BankCodewords / 4);
+        place(2, i, d, E2eOk);
+      end
+      for (int i = 18; i < 22; i++) place(3, i, good_desc(3, i), E2eOk);
+      wr(ring_reg(2, OffDescProd), 32'd34);
+      wr(ring_reg(3, OffDescProd), 32'd22);
+      wait_cpl(2, 16'd34);
+      wait_cpl(3, 16'd22);
+      spacing_on = 1'b0;
+      $display("mixed spacing %p", spacings);
+      if (spacing_checked < 10)
+        fail($sformatf("%0d admissions held by the window checked, expected 10 or more",
+                       spacing_checked));
+      wr(RegAdmitWindow, ResetAdmitWindow);
+      $display("weights spacing done");
+    end
 
     if (jobs_seen == 0) fail("no job checked");
     for (int r = 0; r < NumRings; r++) begin
