@@ -29,7 +29,8 @@ module hd_jobs_cbload
 
   localparam int unsigned BusBytes = Cfg.AxiDataW / 8;
   localparam int unsigned LoadBytes = Cfg.BankCodewords * Cfg.NumCh * 4;
-  localparam logic [ReadBeatsW-1:0] LoadBeats = ReadBeatsW'((ObjHeaderBytes + LoadBytes + BusBytes - 1) / BusBytes);
+  localparam logic [ReadBeatsW-1:0] LoadBeats =
+      ReadBeatsW'((ObjHeaderBytes + LoadBytes + BusBytes - 1) / BusBytes);
 
   typedef enum logic [2:0] {
     CbIdle,
