@@ -591,6 +591,10 @@ module hd_axi_wr
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     rec_ext_valid_i |-> rec_ext_last_i == (fill_beat_q == ExtBeatW'(ExtBeats - 1)));
 
+  a_ext_read_issued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    ext_re |-> slot_state_q[w_slot] == SlotIssued && slot_cmd_q[w_slot].weights);
+
   a_fill_slot_queued :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     fill_q |-> slot_state_q[fill_slot_q] == SlotQueued);

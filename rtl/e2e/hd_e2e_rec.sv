@@ -186,8 +186,8 @@ module hd_e2e_rec
     end
   end
 
-  // long record: the whole record is read a bus beat a cycle for its CRC, then its first 64
-  // bytes go out like a short record and the other beats follow its handshake
+  // The long record is read a bus beat a cycle for its CRC. Its first 64 bytes then go out like
+  // a short record, and its other beats follow their handshake.
   assign long_record = (LongBeats * DataW)'({weight_words(rec_weights_i), record});
 
   assign long_start  = (long_q == LongIdle) && rec_valid_i && rec_cmd_i.weights;
