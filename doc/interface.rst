@@ -218,7 +218,7 @@ Offset   Name             Access  Reset         Fields
 0x014    STATUS           RO      9             [0] IN_SERVICE, [1] SAFE, [2] RESET_BUSY, [3] IDLE
 0x018    CREDIT           RW      build         [3:0] admission credit (0 refused, reset 4 large, 5 small), [31:16] fetch delay in cycles
 0x01C    RANK_FRAC        RW      100           [15:0] rank fraction (unsigned 0.16)
-0x020    RANK_FLOOR       RW      14            [26:0] absolute floor on r_kk
+0x020    RANK_FLOOR       RW      40            [26:0] absolute floor on r_kk
 0x024    WATCHDOG         RW      10000         [23:0] stage watchdog bound in cycles
 0x028    RETRY            RW      3             [3:0] record write retries
 0x02C    SKIP_LIMIT       RW      10            [7:0] skip count limit
@@ -787,16 +787,72 @@ rounded to an integer, a half rounding up. The QR takes B in 27-bit words.
 Orthonormalization. Q and R come from the complex Givens QR of B, with every
 r_kk real and non-negative. A rotation whose input is exactly zero is the
 identity. Column k is kept when r_kk is at least RANK_FLOOR
-(in units of the scaled B), and its row of Q^H is zero otherwise. The floor
-exists for an exactly rank-deficient B (a zero channel, identical channels, an
-all-zero block), where the array leaves only rounding residue in r_kk. The
-largest residue seen on an exactly dependent column in the QR unit test's rank
-cases of both builds is 10 (``make test``, tests ``unit-qr-small`` and
-``unit-qr-large``, which check the array against its model bit for bit), and
-the reset value 0x14 is twice that. The rank is the number of columns with
-r_kk at least RANK_FLOOR and at least ``(max_r * RANK_FRAC) >> 16``, where
-max_r is the largest r_jj and the product is truncated. The record's low-rank flag is set when the rank is below Kb, and a job of rank
-zero reports no peaks.
+(in units of the scaled B), and its row of Q^H is zero otherwise. The rank is
+the number of columns with r_kk at least RANK_FLOOR and at least
+``(max_r * RANK_FRAC) >> 16``, where max_r is the largest r_jj and the product
+is truncated. The record's low-rank flag is set when the rank is below Kb, and
+a job of rank zero reports no peaks.
+
+Rank floor. The floor exists for an exactly rank-deficient B (a zero channel,
+identical channels, an all-zero block), where the array leaves only rounding
+residue in the r_kk of a column that lies in the span of the columns before
+it. The reset value is derived from the largest residue that an adversarial
+search finds in the bit-exact model of the array that the QR unit test checks
+the RTL against (``python3 dv/scripts/hd_floor_search.py``, seed 1). The
+search covers every N from 2 to 16 and every Kb from 2 to min(N, 8). Each
+basis is the product of two matrices, one of which holds small Gaussian
+integers. That factor either repeats or sums earlier columns (coefficients 1,
+-1, j, -j, 1 + j and its signs and quarter turns, 2 and its quarter turns) at
+any column position, or copies channels (times 1, -1, j or -j) and zeroes
+others so that fewer than Kb of them are independent. The other factor has
+Gaussian, unit-modulus, equal-phase, steering-vector or corner entries under a
+common phase (45 degrees or random), and B is scaled so that its largest part
+lies between 2^-12 of full scale and full scale (2^23 - 1). For each size the
+search draws 512 bases and then 20 generations of 256 mutants of the eight
+worst so far, each mutant with perturbed entries, phase or magnitude, or one
+coefficient changed. That is 5,696 bases a size with the 64 that are also run
+through the model itself to check the search's batch emulation, and 478,464
+bases in all. The worst basis of every size is confirmed by the model. A
+column counts when it lies in the span of the independent columns before it
+with coefficients whose moduli sum to at most 2, which covers a repeated
+column of either sign or turned by a quarter, and the sum of two columns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 45 15
+
+   * - Case
+     - Basis
+     - r_kk
+   * - Largest residue found
+     - N = 13, Kb = 5, column 3 equal to -2 times column 2, largest part 0.95
+       of full scale
+     - 22
+   * - Largest residue of a search of the small build's sizes (``--max-ch 8
+       --max-basis 4``, 102,528 bases)
+     - N = 7, Kb = 3, column 1 equal to 1 - j times column 0
+     - 10
+   * - Column 1 the negative of column 0
+     - N = 16, Kb = 2, entries near full scale at 45 degrees
+     - 19
+   * - Smallest r_kk of a genuine column in the accuracy scenes
+     - 2,000 scenes of seed 1, large and small build
+     - 1,998 and 2,608
+
+The reset value 0x40 is twice the largest residue found (44), rounded up to a
+power of two. The full search found at most 12 at the small build's sizes. The
+last row comes from the emulation of the datapath (``dv/scripts/hd_fixed.py``)
+over the scenes that ``dv/scripts/hd_scene.py`` writes for the accuracy runs,
+so the floor lies 31 times below the weakest genuine column of the large build
+and 40 times below that of the small build. The QR unit test runs the basis of
+the first row (``floor_searched``, from ``dv/unit/qr/floor_worst_large.txt``),
+that of the second row in the small build (``floor_worst_small.txt``) and the
+basis of the third row (``floor_issue``, its first eight channels in the small
+build), and its model refuses to run when a dependent column of its rank cases
+leaves more than half of RANK_FLOOR. A column that depends on earlier ones
+through larger coefficients leaves more residue, so the floor does not cover
+it. A shorter search at N = 16 found 28, 44 and 82 for coefficient sums up to
+4, 8 and 16.
 
 Scores. Codeword c is scored by the squared norm of Q^H a over the kept rows.
 The score is a 32-bit unsigned integer that saturates, close to

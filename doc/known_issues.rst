@@ -100,16 +100,18 @@ Weaknesses
        factor of two between neighbouring micro-rotation counts, so the
        margin to 0.05 step rests on six tuning runs and four held-out runs.
    * - RANK_FLOOR reset value
-     - RANK_FLOOR resets to 0x14, twice the largest rounding residue of an
-       exactly dependent column in the seed-1 cases of the QR unit test (10).
-       At seed 4 that test's model finds a residue of 12 and refuses to run
-       (``bash dv/unit/qr/run.sh large 4``), and a basis searched for a large
-       residue (N = 16, Kb = 2, one column the negative of the other, entries
-       near full scale at 45 degrees) gave r_11 = 19 in the RTL and the
-       model. That column is still dropped, but a residue of 20 or more
-       would report a dependent column as valid, with no low-rank flag. CI
-       runs seed 1 only. The host can raise the floor, and the reset value
-       was not changed in this version.
+     - RANK_FLOOR resets to 0x40, twice the largest rounding residue (22)
+       that a search of the array's bit-exact model found in an exactly
+       dependent column, rounded up (rank floor in the datapath section of
+       the interface specification). The bound covers columns whose
+       coefficients on the independent columns before them have moduli
+       summing to at most 2. A column that depends on them through larger
+       coefficients leaves more residue, 82 for sums up to 16 in a shorter
+       search at N = 16, and it is then kept with no low-rank flag. The
+       search samples the bases and is not exhaustive. The QR unit test of
+       both builds passes at seeds 1 to 5 (``bash dv/unit/qr/run.sh BUILD
+       SEED``) with the worst searched bases as directed cases, and the host
+       can raise the floor.
    * - House rules
      - hd_cov puts an ``if`` or ``for`` and its statement on one line in 17
        places and uses a literal 8-bit shift width in five, hd_qr_shadow

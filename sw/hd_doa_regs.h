@@ -70,7 +70,7 @@
 #define HD_ADMIT_WINDOW_RESET_LARGE 0x06E00834u
 #define HD_ADMIT_WINDOW_RESET_SMALL 0x03B0FFFFu
 #define HD_RANK_FLOOR_MASK    0x07FFFFFFu
-#define HD_RANK_FLOOR_RESET   0x14u
+#define HD_RANK_FLOOR_RESET   0x40u
 #define HD_CB_CMD_BANK(bank)  ((bank) & 3u)
 #define HD_CB_CMD_START       (1u << 31)
 #define HD_CB_CMD_BUSY        (1u << 30)

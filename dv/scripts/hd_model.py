@@ -9,7 +9,7 @@ MARGIN = 10 ** (0.5 / 10)
 BASIS_MSB = 22
 
 # reset value of RANK_FLOOR, in the scale of the basis
-RANK_FLOOR = 0x14
+RANK_FLOOR = 0x40
 
 
 def block_exponent(samples):

@@ -26,7 +26,7 @@ module tb;
   localparam logic [31:0] ResetCredit = 32'h4;
   localparam logic [31:0] ResetAdmitWindow = 32'h06E0_0834;
 `endif
-  localparam logic [31:0] ResetRankFloor = 32'h14;
+  localparam logic [31:0] ResetRankFloor = 32'h40;
   localparam logic [31:0] EverySource = 32'h3F_FFFF;
 
   localparam int unsigned BusBytes = Cfg.AxiDataW / 8;

@@ -84,7 +84,7 @@ package hd_pkg;
   localparam int unsigned SampleW = 16;
   localparam int unsigned QrW = 27;
   localparam int unsigned QhW = 20;
-  localparam int unsigned RankFloorReset = 'h14;
+  localparam int unsigned RankFloorReset = 'h40;
   localparam int unsigned ScoreW = 32;
   localparam int unsigned CodeIdxW = 10;
   localparam int unsigned CbReadLatency = 3;

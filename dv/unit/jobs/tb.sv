@@ -13,7 +13,7 @@ module tb;
   localparam logic [31:0] ResetCredit = 32'h4;
   localparam logic [31:0] ResetAdmitWindow = 32'h06E0_0834;
 `endif
-  localparam logic [31:0] ResetRankFloor = 32'h14;
+  localparam logic [31:0] ResetRankFloor = 32'h40;
 
   localparam int unsigned DataW = Cfg.AxiDataW;
   localparam int unsigned BusBytes = DataW / 8;

@@ -2,6 +2,7 @@
 """Cases and expected rows of Q^H for the hd_qr unit testbench, from a bit-accurate model."""
 
 import argparse
+import os
 
 import numpy as np
 
@@ -27,7 +28,7 @@ QH_SCALE = IDENTITY >> (QR_W - QH_W)
 
 # the basis has its largest part four bits below the top of the word
 FULL_SCALE = 2 ** (QR_W - 4) - 1
-RANK_FLOOR = 0x14
+RANK_FLOOR = 0x40
 
 # rows whose r_kk lies at least this far up are held to the Q^H error bound
 STRONG = 2 ** (QR_W - 8)
@@ -168,6 +169,29 @@ def float_qr(basis):
     return np.abs(diag), (q * phase).conj().T * QH_SCALE
 
 
+def dependencies(basis):
+    """For every column, whether it lies exactly in the span of the columns before it, and the
+    sum of the moduli of its coefficients on the independent ones among them.
+
+    The r_kk of a floating-point QR cannot tell, because after one dependent column the
+    reflection of the next is taken from rounding noise.
+    """
+    scale = max(1.0, float(np.linalg.norm(basis)))
+    independent = []
+    result = []
+    for k in range(basis.shape[1]):
+        coeffs = np.zeros(0, dtype=complex)
+        miss = np.linalg.norm(basis[:, k])
+        if independent:
+            coeffs = np.linalg.lstsq(basis[:, independent], basis[:, k], rcond=None)[0]
+            miss = np.linalg.norm(basis[:, independent] @ coeffs - basis[:, k])
+        dependent = miss < 1e-9 * scale
+        if not dependent:
+            independent.append(k)
+        result.append((dependent, float(np.abs(coeffs).sum())))
+    return result
+
+
 class ErrorFigures:
     """Error of the array model against the floating-point QR, rows grouped by r_kk."""
 
@@ -274,6 +298,27 @@ def exact_rank_basis(num_ch, num_basis, rank, rng):
     return basis
 
 
+# column 0 of a basis whose column 1 is its negative, as offsets below full scale (real,
+# imaginary), searched for a large residue in r_11
+ISSUE_OFFSETS = [(827, 8192), (3511, 8176), (81, 8190), (1086, 8178), (3698, 8190), (3667, 8177),
+                 (940, 8192), (398, 8177), (3701, 8192), (1267, 8192), (1214, 8176), (3519, 8175),
+                 (3175, 8192), (2843, 8192), (1794, 8176), (2848, 8192)]
+
+
+def issue_basis(num_ch):
+    column = np.array([complex(FULL_SCALE - re, FULL_SCALE - im) for re, im in ISSUE_OFFSETS])
+    return np.stack([column, -column], axis=1)[:num_ch]
+
+
+def searched_basis(build):
+    """Largest residue of the floor search over the build's sizes, one channel a line."""
+    path = os.path.join(os.path.dirname(os.path.abspath(__file__)), f"floor_worst_{build}.txt")
+    with open(path, encoding="ascii") as handle:
+        rows = [[int(v) for v in line.split()] for line in handle if line.strip()]
+    return np.array([[complex(row[2 * k], row[2 * k + 1]) for k in range(len(row) // 2)]
+                     for row in rows])
+
+
 class Case:
     def __init__(self, name, basis, fault=0, back_to_back=False, gaps=True, rank_case=False,
                  clear_mid=False, frac=RANK_FRAC):
@@ -329,6 +374,12 @@ def edge_cases(cfg, rng):
         cases.append(Case(f"threshold_{label}", tuned_basis(num_ch, num_basis, rng, offset, 1),
                           frac=1))
     return cases
+
+
+def floor_cases(build):
+    cfg = BUILDS[build]
+    return [Case("floor_issue", issue_basis(cfg["num_ch"]), rank_case=True),
+            Case("floor_searched", searched_basis(build), rank_case=True)]
 
 
 def make_cases(cfg, rng):
@@ -423,7 +474,7 @@ def main():
     cfg = BUILDS[args.build]
     floor = RANK_FLOOR
     rng = np.random.default_rng(args.seed)
-    cases = make_cases(cfg, rng)
+    cases = make_cases(cfg, rng) + floor_cases(args.build)
 
     lines = []
     scenes = ErrorFigures()
@@ -435,13 +486,13 @@ def main():
         rank = rank_of(rdiag, floor, case.frac)
 
         if case.fault == 0:
-            ref_rdiag, _ = float_qr(case.basis)
             if case.name.startswith("scene"):
                 scenes.add(rdiag, qh, case.basis, floor)
             if case.name.startswith("random") or case.name.startswith("back_to_back"):
                 random.add(rdiag, qh, case.basis, floor)
             if case.rank_case:
-                residues += [int(rdiag[k]) for k in range(num_basis) if ref_rdiag[k] < 0.5]
+                residues += [int(rdiag[k]) for k, (dependent, _) in
+                             enumerate(dependencies(case.basis)) if dependent]
 
         lines.append(f"job {tag} {num_ch} {num_basis} {floor} {case.frac} {case.fault} "
                      f"{int(case.back_to_back)} {int(case.gaps)} {int(case.clear_mid)} {rank} "
