@@ -20,7 +20,7 @@ module tb;
   localparam int unsigned WeightsQrCycles = 1400;
 `endif
   localparam int unsigned BasisQrCycles = Cfg.NumCh * 27;
-  localparam logic [31:0] ResetRankFloor = 32'h14;
+  localparam logic [31:0] ResetRankFloor = 32'h40;
 
   localparam int unsigned DataW = Cfg.AxiDataW;
   localparam int unsigned BusBytes = DataW / 8;
