@@ -37,6 +37,7 @@
 #define HD_ST_MISMATCH        0x08Cu
 #define HD_ST_SKIP            0x090u
 #define HD_ST_OVERRUN         0x094u
+#define HD_ST_MVDR            0x098u
 
 #define HD_ID_BLOCK_CODE      0x4844u
 #define HD_VERSION_MAJOR      1u
@@ -98,6 +99,8 @@
 #define HD_ST_OUTCOME_PASS    1u
 #define HD_ST_OUTCOME_MISMATCH 2u
 #define HD_ST_OUTCOME_SKIPPED 3u
+#define HD_ST_MVDR_VALUE(load_frac, weights) \
+  (((load_frac) & 0xFFFFu) | ((weights) ? (1u << 31) : 0u))
 
 #define HD_BANK_INVALID       0u
 #define HD_BANK_LOADING       1u
@@ -274,7 +277,8 @@ struct hd_descriptor {
   uint8_t flags;
   uint16_t cw_count;
   uint16_t thr_frac;
-  uint8_t reserved[24];
+  uint16_t load_frac;
+  uint8_t reserved[22];
 };
 
 #define HD_DESC_FLAG_CAL_SET  (1u << 0)
@@ -302,5 +306,21 @@ struct hd_record {
 
 #define HD_REC_STATUS_LOW_RANK (1u << 0)
 #define HD_REC_STATUS_FAULT   (1u << 1)
+#define HD_REC_STATUS_WEIGHTS(status) (((status) >> 2) & 3u)
+#define HD_WEIGHTS_NONE       0u
+#define HD_WEIGHTS_OK         1u
+#define HD_WEIGHTS_SINGULAR   2u
+
+/* weights record of a weights ring: the record, then per angle an exponent word and the
+   build's Nmax weights (real part in bits 15:0), each weight (re + j im) * 2^exponent */
+#define HD_WEIGHTS_REC_BYTES_LARGE 336u
+#define HD_WEIGHTS_REC_BYTES_SMALL 172u
+#define HD_WEIGHTS_SLOT_LARGE 512u
+#define HD_WEIGHTS_SLOT_SMALL 256u
+
+struct hd_weight {
+  int16_t re;
+  int16_t im;
+};
 
 #endif

@@ -223,7 +223,7 @@ module hd_jobs_regs
   // decode
   always_comb begin
     if ((acc_addr_q >= RegSafetyBase) && (acc_addr_q <= RegSafetyLast)) target = TargetSafety;
-    else if ((acc_addr_q >= RegStCtrl) && (acc_addr_q <= RegStOverrun)) target = TargetSafety;
+    else if ((acc_addr_q >= RegStCtrl) && (acc_addr_q <= RegStMvdr)) target = TargetSafety;
     else if ((acc_addr_q >= RegCalBase) && (acc_addr_q <= RegCalLast)) target = TargetCal;
     else target = TargetLocal;
   end
@@ -232,8 +232,8 @@ module hd_jobs_regs
   assign cal_defined = (acc_addr_q[1:0] == 2'b00) && (32'(acc_addr_q[CalSetBit-1:2]) < Cfg.MaxVirt);
   assign cal_refused = acc_write_q && (target == TargetCal) && cal_defined &&
       cal_busy_i[acc_addr_q[CalSetBit]];
-  assign st_refused = acc_write_q && st_busy_i && (acc_addr_q >= RegStAddrLo) &&
-      (acc_addr_q <= RegStExpSig) && (acc_addr_q[1:0] == 2'b00);
+  assign st_refused = acc_write_q && st_busy_i && (acc_addr_q[1:0] == 2'b00) &&
+      (((acc_addr_q >= RegStAddrLo) && (acc_addr_q <= RegStExpSig)) || (acc_addr_q == RegStMvdr));
   assign in_global = acc_addr_q < RegStreamBase;
   assign in_stream = (acc_addr_q >= RegStreamBase) && (acc_addr_q < StreamEnd);
   assign in_ring = (acc_addr_q >= RegRingBase) && (acc_addr_q < RingEnd);

@@ -133,6 +133,7 @@ package hd_pkg;
   localparam int unsigned ChIdxW = 4;
   localparam int unsigned FetchWordsW = 2;
   localparam int unsigned MvdrAddrW = 8;
+  localparam int unsigned MvdrReadLatency = 2;
   localparam int unsigned WeightsMaxAngles = 4;
   localparam int unsigned WeightsMaxCh = 16;
   localparam int unsigned RingCtrlWeights = 8;

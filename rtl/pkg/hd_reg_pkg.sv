@@ -34,6 +34,7 @@ package hd_reg_pkg;
   localparam logic [11:0] RegStMismatch = 12'h08C;
   localparam logic [11:0] RegStSkip = 12'h090;
   localparam logic [11:0] RegStOverrun = 12'h094;
+  localparam logic [11:0] RegStMvdr = 12'h098;
 
   // block code "HD" and version 1.0
   localparam logic [15:0] IdBlockCode = 16'h4844;

@@ -43,7 +43,7 @@ package hd_qr_pkg;
   localparam int unsigned NumBanks = 2;
 
   // The MVDR matrix of hd_cov is read with this latency. Recirculated rows are aligned to it.
-  localparam int unsigned MatrixReadLatency = 2;
+  localparam int unsigned MatrixReadLatency = MvdrReadLatency;
 
   // Matrix columns are numbered from 0 and the augmented columns of Q^H from Cfg.NumCh, in
   // every pass. mvdr sends a pass's finished rows to the factor port, recirc makes the last

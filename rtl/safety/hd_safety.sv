@@ -76,7 +76,6 @@ module hd_safety
   localparam int unsigned EccValidBit = 31;
 
   // ST_MVDR, to move to the register package with the decode of hd_jobs
-  localparam logic [ApbAddrW-1:0] RegStMvdr = 12'h098;
 
   // reset values
   localparam logic [NumFaultSrc-1:0] FaultEnableReset = '1;

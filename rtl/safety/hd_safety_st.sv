@@ -68,7 +68,6 @@ module hd_safety_st
   localparam int unsigned StatusOutcomeLsb = 2;
 
   // ST_MVDR, to move to the register package with the decode of hd_jobs
-  localparam logic [ApbAddrW-1:0] RegStMvdr = 12'h098;
   localparam int unsigned MvdrWeights = 31;
 
   typedef enum logic [1:0] {

@@ -132,11 +132,37 @@ module hd_doa
   logic score_first;
   logic score_last;
 
+  logic peak_valid;
+  logic peak_ready;
+  hd_job_t peak_job;
+  hd_peak_t [Cfg.NumAngles-1:0] peak_peaks;
+  logic [2:0] peak_count;
+
   logic result_valid;
   logic result_ready;
   hd_job_t result_job;
   hd_peak_t [Cfg.NumAngles-1:0] result_peaks;
   logic [2:0] result_count;
+  hd_weights_t result_weights;
+
+  // MVDR weights
+  logic mvdr_full;
+  logic mvdr_rd_en;
+  logic [MvdrAddrW-1:0] mvdr_rd_addr;
+  hd_cplx_qr_t mvdr_rd_data;
+  logic mvdr_release;
+  logic fac_valid;
+  logic fac_ready;
+  hd_fac_t fac;
+  logic fetch_valid;
+  logic fetch_ready;
+  hd_fetch_req_t fetch_req;
+  logic fetch_word_valid;
+  hd_cplx16_t [Cfg.MatchElems-1:0] fetch_word;
+  logic fetch_word_uncorr;
+  logic fetch_word_last;
+  logic wuse_dec;
+  logic [BankW-1:0] wuse_dec_bank;
 
   // codebook
   hd_bank_state_e [Cfg.NumBanks-1:0] bank_state;
@@ -159,6 +185,7 @@ module hd_doa
   hd_wr_cmd_t rec_cmd;
   hd_obj_hdr_t rec_hdr;
   hd_rec_payload_t rec_payload;
+  hd_weights_t rec_weights;
   logic wr_valid;
   logic wr_ready;
   hd_wr_cmd_t wr_cmd;
@@ -186,6 +213,7 @@ module hd_doa
   logic st_pending;
   logic st_busy;
   hd_desc_t st_desc;
+  logic st_weights;
   logic st_admit;
 
   hd_jobs #(
@@ -241,22 +269,19 @@ module hd_doa
       .result_job_i     (result_job),
       .result_peaks_i   (result_peaks),
       .result_count_i   (result_count),
-      .result_weights_i ('0),
+      .result_weights_i (result_weights),
       .rec_valid_o      (rec_valid),
       .rec_ready_i      (rec_ready),
       .rec_cmd_o        (rec_cmd),
       .rec_hdr_o        (rec_hdr),
       .rec_payload_o    (rec_payload),
-      // verilator lint_off PINCONNECTEMPTY
-      // the weights of a long record have no reader until record assembly takes them
-      .rec_weights_o    (),
-      // verilator lint_on PINCONNECTEMPTY
+      .rec_weights_o    (rec_weights),
       .wr_done_valid_i  (wr_done_valid),
       .wr_done_i        (wr_done),
       .st_pending_i     (st_pending),
       .st_busy_i        (st_busy),
       .st_desc_i        (st_desc),
-      .st_weights_i     (1'b0),
+      .st_weights_i     (st_weights),
       .st_admit_o       (st_admit),
       .safe_state_i     (safe_state),
       .poison_rings_i   (poison_rings),
@@ -335,7 +360,7 @@ module hd_doa
       .rec_cmd_i         (rec_cmd),
       .rec_hdr_i         (rec_hdr),
       .rec_payload_i     (rec_payload),
-      .rec_weights_i     ('0),
+      .rec_weights_i     (rec_weights),
       .wr_valid_o        (wr_valid),
       .wr_ready_i        (wr_ready),
       .wr_cmd_o          (wr_cmd),
@@ -395,18 +420,14 @@ module hd_doa
       .row_o         (row),
       .row_first_o   (row_first),
       .row_last_o    (row_last),
-      // verilator lint_off PINCONNECTEMPTY
-      .mvdr_full_o   (),
-      .mvdr_rd_en_i  (1'b0),
-      .mvdr_rd_addr_i('0),
-      .mvdr_rd_data_o(),
-      .mvdr_release_i(1'b0),
-      // verilator lint_on PINCONNECTEMPTY
+      .mvdr_full_o   (mvdr_full),
+      .mvdr_rd_en_i  (mvdr_rd_en),
+      .mvdr_rd_addr_i(mvdr_rd_addr),
+      .mvdr_rd_data_o(mvdr_rd_data),
+      .mvdr_release_i(mvdr_release),
       .stage_mon_o   (stage_mon[StageCov])
   );
 
-  // the MVDR ports of hd_qr stay open until hd_cov and hd_mvdr drive them
-  /* verilator lint_off PINCONNECTEMPTY */
   hd_qr #(
       .Cfg(Cfg)
   ) u_qr (
@@ -427,17 +448,16 @@ module hd_doa
       .qh_row_valid_o(qh_row_valid),
       .qh_first_o    (qh_first),
       .qh_last_o     (qh_last),
-      .mvdr_full_i   (1'b0),
-      .mvdr_rd_en_o  (),
-      .mvdr_rd_addr_o(),
-      .mvdr_rd_data_i('0),
-      .mvdr_release_o(),
-      .fac_valid_o   (),
-      .fac_ready_i   (1'b1),
-      .fac_o         (),
+      .mvdr_full_i   (mvdr_full),
+      .mvdr_rd_en_o  (mvdr_rd_en),
+      .mvdr_rd_addr_o(mvdr_rd_addr),
+      .mvdr_rd_data_i(mvdr_rd_data),
+      .mvdr_release_o(mvdr_release),
+      .fac_valid_o   (fac_valid),
+      .fac_ready_i   (fac_ready),
+      .fac_o         (fac),
       .stage_mon_o   (stage_mon[StageQr])
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   hd_cb #(
       .Cfg(Cfg)
@@ -459,8 +479,8 @@ module hd_doa
       .use_inc_bank_i  (bank_use_idx),
       .use_dec_i       (use_dec),
       .use_dec_bank_i  (use_dec_bank),
-      .wuse_dec_i      (1'b0),
-      .wuse_dec_bank_i ('0),
+      .wuse_dec_i      (wuse_dec),
+      .wuse_dec_bank_i (wuse_dec_bank),
       .rd_en_i         (cb_rd_en),
       .rd_bank_i       (cb_rd_bank),
       .rd_addr_i       (cb_rd_addr),
@@ -489,15 +509,13 @@ module hd_doa
       .cb_rd_addr_o       (cb_rd_addr),
       .cb_rd_data_i       (cb_rd_data),
       .cb_rd_uncorr_i     (cb_rd_uncorr),
-      // verilator lint_off PINCONNECTEMPTY
-      .fetch_valid_i      (1'b0),
-      .fetch_ready_o      (),
-      .fetch_i            ('0),
-      .fetch_word_valid_o (),
-      .fetch_word_o       (),
-      .fetch_word_uncorr_o(),
-      .fetch_word_last_o  (),
-      // verilator lint_on PINCONNECTEMPTY
+      .fetch_valid_i      (fetch_valid),
+      .fetch_ready_o      (fetch_ready),
+      .fetch_i            (fetch_req),
+      .fetch_word_valid_o (fetch_word_valid),
+      .fetch_word_o       (fetch_word),
+      .fetch_word_uncorr_o(fetch_word_uncorr),
+      .fetch_word_last_o  (fetch_word_last),
       .score_valid_o      (score_valid),
       .score_ready_i      (score_ready),
       .score_job_o        (score_job),
@@ -522,11 +540,11 @@ module hd_doa
       .score_i       (score),
       .score_first_i (score_first),
       .score_last_i  (score_last),
-      .result_valid_o(result_valid),
-      .result_ready_i(result_ready),
-      .result_job_o  (result_job),
-      .result_peaks_o(result_peaks),
-      .result_count_o(result_count),
+      .result_valid_o(peak_valid),
+      .result_ready_i(peak_ready),
+      .result_job_o  (peak_job),
+      .result_peaks_o(peak_peaks),
+      .result_count_o(peak_count),
       .stage_mon_o   (stage_mon[StagePeak])
   );
 
@@ -549,9 +567,7 @@ module hd_doa
       .st_pending_o      (st_pending),
       .st_busy_o         (st_busy),
       .st_desc_o         (st_desc),
-      // verilator lint_off PINCONNECTEMPTY
-      .st_weights_o      (),
-      // verilator lint_on PINCONNECTEMPTY
+      .st_weights_o      (st_weights),
       .st_admit_i        (st_admit),
       .score_valid_i     (score_valid),
       .score_ready_i     (score_ready),
@@ -562,7 +578,7 @@ module hd_doa
       .result_job_i      (result_job),
       .result_peaks_i    (result_peaks),
       .result_count_i    (result_count),
-      .result_weights_i  ('0),
+      .result_weights_i  (result_weights),
       .alive_cfg_o       (alive_cfg),
       .own_alive_period_o(own_alive_period),
       .own_alive_hold_o  (own_alive_hold),
@@ -575,7 +591,37 @@ module hd_doa
       .poison_rings_o    (poison_rings)
   );
 
-  assign stage_mon[StageMvdr] = '0;
+  hd_mvdr #(
+      .Cfg(Cfg)
+  ) u_mvdr (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .clear_i            (clear),
+      .fac_valid_i        (fac_valid),
+      .fac_ready_o        (fac_ready),
+      .fac_i              (fac),
+      .result_valid_i     (peak_valid),
+      .result_ready_o     (peak_ready),
+      .result_job_i       (peak_job),
+      .result_peaks_i     (peak_peaks),
+      .result_count_i     (peak_count),
+      .fetch_valid_o      (fetch_valid),
+      .fetch_ready_i      (fetch_ready),
+      .fetch_o            (fetch_req),
+      .fetch_word_valid_i (fetch_word_valid),
+      .fetch_word_i       (fetch_word),
+      .fetch_word_uncorr_i(fetch_word_uncorr),
+      .fetch_word_last_i  (fetch_word_last),
+      .wres_valid_o       (result_valid),
+      .wres_ready_i       (result_ready),
+      .wres_job_o         (result_job),
+      .wres_peaks_o       (result_peaks),
+      .wres_count_o       (result_count),
+      .wres_weights_o     (result_weights),
+      .wuse_dec_o         (wuse_dec),
+      .wuse_dec_bank_o    (wuse_dec_bank),
+      .stage_mon_o        (stage_mon[StageMvdr])
+  );
 
   hd_alive u_alive (
       .clk_i         (clk_i),

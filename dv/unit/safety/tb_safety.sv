@@ -108,7 +108,6 @@ module tb;
   hd_weights_t result_weights;
 
   // ST_MVDR, not yet in the register package
-  localparam logic [11:0] RegStMvdr = 12'h098;
 
   always #1 clk = ~clk;
 
