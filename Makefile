@@ -34,7 +34,8 @@ TESTS := $(shell bash dv/regress.sh list)
 TEST_RUNS := $(addprefix run/,$(TESTS))
 FORMAL_RUNS := $(addprefix formal/,$(shell bash formal/run.sh list))
 MUTANT_RUNS := $(addprefix mutant/,$(shell python3 dv/mutants/mutants.py list))
-MEASURE_RUNS := $(filter run/throughput-% run/throughput_st-% run/accuracy-%,$(TEST_RUNS))
+MEASURE_RUNS := $(filter run/throughput-% run/throughput_st-% run/accuracy-% run/mvdr_throughput-% \
+	run/mvdr_mixed-% run/mvdr_accuracy-% run/mvdr_accuracy0-%,$(TEST_RUNS))
 TOP_RUNS := $(filter-out run/unit-% $(MEASURE_RUNS),$(TEST_RUNS))
 UNIT_RUNS := $(filter run/unit-%,$(TEST_RUNS))
 TESTBENCHES := testbench/plain-small testbench/plain-large testbench/cov-small testbench/cov-large

@@ -11,7 +11,7 @@
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
-measurements="throughput throughput_st accuracy"
+measurements="throughput throughput_st accuracy mvdr_throughput mvdr_mixed mvdr_accuracy mvdr_accuracy0"
 
 list() {
   # longest first: the measurement runs, then the top-level tests, then the unit tests

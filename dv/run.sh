@@ -47,7 +47,7 @@ cd "$root"
 # measurement runs take their scenes from the generator at test time
 plusargs=(+TEST="$test_name")
 case $test_name in
-  throughput | throughput_st | accuracy)
+  throughput | throughput_st | accuracy | mvdr_accuracy | mvdr_accuracy0 | mvdr_throughput | mvdr_mixed)
     # they also run without coverage, which would slow them down, and leave a marker instead
     if [ "$coverage" = 1 ]; then
       touch "$out/data/${test_name}_$seed.measurement"
@@ -60,16 +60,38 @@ case $test_name in
       out=$root/build/verif/$build
       mkdir -p "$out"
     fi
-    jobs=${JOBS:-2000}
-    python3 dv/scripts/hd_scene.py --build "$build" --jobs "$jobs" --seed "$seed" \
-      --out "$out/scenes_${test_name}_${jobs}_$seed.txt"
-    plusargs+=(+CASES="$out/scenes_${test_name}_${jobs}_$seed.txt" +JOBS="$jobs" +TIMEOUT=$((jobs * 5000 + 500000)))
+    case $test_name in
+      # the expected weights take about a second a scene in the emulation
+      mvdr_accuracy | mvdr_accuracy0) jobs=${JOBS:-200} ;;
+      mvdr_mixed) jobs=${JOBS:-800} ;;
+      *) jobs=${JOBS:-2000} ;;
+    esac
+    case $test_name in
+      mvdr_throughput | mvdr_mixed)
+        # the weights streams cycle through the frame scenes
+        plusargs+=(+JOBS="$jobs" +TIMEOUT=$((jobs * 8000 + 500000)))
+        ;;
+      *)
+        scenes=$out/scenes_${test_name}_${jobs}_$seed.txt
+        python3 dv/scripts/hd_scene.py --build "$build" --jobs "$jobs" --seed "$seed" --out "$scenes"
+        plusargs+=(+CASES="$scenes" +JOBS="$jobs" +TIMEOUT=$((jobs * 5000 + 500000)))
+        ;;
+    esac
+    ;;
+esac
+
+# the expected weights of generated scenes, one load_frac drawn from 1 up per scene beside 0
+case $test_name in
+  mvdr_accuracy | mvdr_accuracy0)
+    python3 dv/tests/cases/hd_weights.py --scenes "$scenes" --source run --draw "$seed" \
+      --out "$out/weights_${test_name}_${jobs}_$seed.txt"
+    plusargs+=(+WEIGHTS="$out/weights_${test_name}_${jobs}_$seed.txt")
     ;;
 esac
 
 # the self-test object is the first scene, and its signature comes from the emulation
 case $test_name in
-  selftest | throughput_st | random_full)
+  selftest | throughput_st | random_full | mvdr_ecc | mvdr_selftest)
     st_scenes=dv/tests/cases/frame_$build.txt
     [ "$test_name" = throughput_st ] && st_scenes=$out/scenes_${test_name}_${jobs}_$seed.txt
     python3 dv/scripts/hd_fixed.py --scenes "$st_scenes" --out "$out/signature_${test_name}_$seed.txt"
