@@ -122,12 +122,13 @@ token's fault to ``{4'h2, kind}``.
 Record path (hd_peak, hd_jobs, hd_e2e, hd_axi)
 ----------------------------------------------
 
-hd_peak hands one result per job through a FIFO of at least two results.
-hd_jobs builds the header fields (ring's record data ID, the ring's record
+hd_peak hands one result per job through a FIFO of at least two results to
+hd_mvdr, which passes it on to hd_jobs with the job's weights (see the MVDR
+path). hd_jobs builds the header fields (ring's record data ID, the ring's record
 counter, length 48, flags with the ring number in bits 1:0) and the payload,
 and passes them with the completion slot address and a tag. hd_e2e computes the
 CRC and hands the 64-byte record to hd_axi as one 512-bit word, byte 0 in bits
-7:0. hd_axi writes it with AXI ID equal to the ring, keeps it until its B
+7:0, followed for a long record by its other beats. hd_axi writes it with AXI ID equal to the ring, keeps it until its B
 response is OKAY, and retries it up to ``retry_limit_i`` times on SLVERR or
 DECERR. Records of one ring are issued in order, but a retry may follow later
 records of that ring. Each record ends in one ``wr_done_o``, with ``ok`` set
@@ -270,7 +271,11 @@ load_frac) >> 16`` added before scaling, scales R_l by the power of two of the
 numeric precision section and writes it into its MVDR matrix buffer, one
 complex QR word per address at ``row * Cfg.NumCh + col``. It does so before it
 offers the token's first basis row, and waits with that token while the
-buffer is full. Only one matrix is buffered.
+buffer is full. Only one matrix is buffered. A diagonal pass (trace and
+largest diagonal), the loading multiply in two partial products and the
+matrix pass add about N^2 + N + 15 cycles to a weights job in hd_cov (709
+cycles in all against 421 for a DoA job at the large target, unit test
+``unit-front``).
 
 ==================  =========  =====================  ==================================================
 Port on hd_cov      Direction  Type                   Description
@@ -303,21 +308,28 @@ cycles as in the basis pass. The identity enters at ``IdentityValue`` (2^24)
 as in the basis pass, and Q^H rows stay at the 27-bit QR word.
 
 Row counts of an MVDR pass are fixed by position, never by data. Processor k
-stores the pass's first row whatever its value, so exactly N - P rows leave
-sweep 1, also for an all-zero or rank-one R_l, and an assertion checks the
-count. A vectoring whose input is exactly zero still applies the identity
-rotation, but an MVDR pass runs neither the relative rank test nor the zeroing
-of Q^H rows below the floor. Every row of U and Q^H is kept, and the singular
-test belongs to hd_mvdr alone (DR21).
+counts the pass's first row as its own whatever its value, so exactly N - P
+rows leave sweep 1, also for an all-zero or rank-one R_l, and an assertion
+checks the count. An MVDR pass runs neither the relative rank test nor the
+zeroing of Q^H rows, and every row of U and Q^H is kept, so the singular test
+belongs to hd_mvdr alone (DR21). A boundary vectoring whose input lies below
+the floor still applies the identity rotation. A first row whose boundary
+element lies below the floor is therefore not rotated into the stored row,
+which stays zero with its Q^H row, and u_kk is zero. R_l is then singular by
+hd_mvdr's rule whenever RANK_FLOOR is above zero (see the known issues).
 
 The basis pass, sweep 1 and sweep 2 are three wavefront passes in job order,
 and a processor never holds rows of two passes. The finished rows (row k of U
 from column k on, and row k of Q^H) drain through the shadow rows to hd_mvdr
-instead of hd_match, with the destination travelling with the pass. A weights
-job holds the array for about 1,400 cycles in the large build (432 for the
-basis, 512 for sweep 1, a wait of about 200 for the first recirculated row and
-256 for sweep 2, whose rows arrive at sweep 1's pace of 32 cycles) and about
-660 in the small build.
+instead of hd_match, with the destination travelling with the pass. They are
+written into a factor buffer in hd_qr (512 words large, 128 small, up to four
+factors waiting), which drains to the factor port row by row, row k's U
+entries from the diagonal on and then its N Q^H entries. An MVDR pass starts
+only when its whole factor fits. A weights job holds the array for 1,424
+cycles in the large build and 674 in the small build (``unit-qr``), against
+the architecture's estimate of about 1,400 (432 for the basis, 512 for sweep
+1, a wait of about 200 for the first recirculated row and 256 for sweep 2)
+and 660.
 
 Factor entries (hd_qr, hd_mvdr)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -368,10 +380,12 @@ Port on hd_match         Direction  Type                                  Descri
 The words come in order, words 0 to W - 1 of the first codeword, then those
 of the second, and so on. Word w of the codeword with index c is bank word
 ``c * WordsPerCw + w``, as a pass reads it. A fetch is at most K x W words (8
-large, 6 small), and the words take no back-pressure. hd_match serves a
-pending fetch between two passes, or beside a pass on another bank. A fetch
-never waits for more than one pass and never cuts one. The never-idle
-assertion of hd_match exempts only the fetch's own cycles.
+large, 6 small), and the words take no back-pressure. They start no earlier
+than the cycle after the request is taken. hd_match serves a pending fetch
+between two passes, ahead of the next pass, and never beside a pass, because
+the bank port and its decoders serve one read at a time. A fetch therefore
+waits for at most the pass under way (511 cycles large) and never cuts one.
+The never-idle assertion of hd_match exempts only the fetch's own cycles.
 
 A double-bit error in a fetched word poisons the job, because hd_mvdr sets
 ``FaultEccUncorr`` on its token, and hd_cb invalidates the bank and reports
@@ -412,8 +426,13 @@ divider cell, forms the complex ``d_k = a_k^H z_k`` and ``w_k = z_k *
 conj(d_k) / |d_k|^2``, again with a reciprocal from the divider cell, and
 quantizes w_k to 16-bit I and Q parts with one signed exponent (DR23). It
 uses ``Cfg.MvdrMacs`` complex MACs (4 large, 2 small), enough for a job within
-about 500 cycles of its factor and peaks. The word widths are those of the
-numeric precision section.
+about 500 cycles of its factor and peaks. y steps fill the gaps of the back
+substitution while a row waits for the previous z, and each MAC lane has its
+own divider for the reciprocals. A job at the target sizes takes 517 cycles
+(large) and 469 (small) from the later of its token and the last beat of its
+factor to its result, with the fetch served at once (``unit-mvdr``). The
+factor buffer holds both halves in one RAM wrapper. The word widths are those
+of the numeric precision section.
 
 hd_mvdr sets ``hd_weights_t.status`` (``WeightsNone`` for a token without
 ``weights``, a poisoned token or one with no peaks, ``WeightsOk`` or
@@ -431,10 +450,18 @@ record with the long slot, writes the weight status into status bits 3:2 of
 valid with ``rec_valid_o`` and zero for a record that is not long. A poisoned
 job of a weights ring gets the long record with zero weights. hd_e2e takes
 ``rec_weights_i``, lays the long record out as the interface specification
-gives, sets the header length, computes the CRC at full bus width, and hands
-the record to hd_axi with its beat count. hd_axi writes it as one burst and
-retries it whole. At most four record writes wait for their B responses, as
-before.
+gives, sets the header length and computes the CRC one bus beat per cycle. It
+takes the long record from its input at the last beat, so hd_jobs holds
+``rec_weights_o`` stable until ``rec_ready_i`` (an assertion checks it). The
+record port to hd_axi carries the first 64 bytes with the CRC of the whole
+record and the long length. For a long record the other beats (9 large, 7
+small, the last one padded with zeros) follow on ``wr_ext_valid``,
+``wr_ext_data`` and ``wr_ext_last``, one per cycle from the cycle after the
+record handshake, with no back-pressure, and hd_axi holds its ready low until
+``wr_ext_last``. hd_axi keeps those beats per write slot in a RAM wrapper
+(64 x 256 bits large, 32 x 128 small), writes the record as one burst of 11
+beats and retries it whole. At most four record writes wait for their B
+responses, as before.
 
 Self-test. ST_MVDR lives in hd_safety with the other self-test setup
 registers. hd_safety drives ``st_desc_o.load_frac`` from it and the WEIGHTS
@@ -458,8 +485,12 @@ Memory                 Unit      Words                           Large  Small
 =====================  ========  ==============================  =====  =====
 MVDR matrix buffer     hd_cov    N x N                           256    64
 Recirculation buffer   hd_qr     (N - P) x (2N - P)              192    48
+Factor output buffer   hd_qr     factors waiting for hd_mvdr     512    128
 Factor buffer          hd_mvdr   2 x (N^2 + N (N + 1) / 2)       784    200
 =====================  ========  ==============================  =====  =====
+
+The long records' beats past the first 64 bytes add a fourth memory in
+hd_axi, of other words (see the long record above).
 
 Safety interfaces
 -----------------
