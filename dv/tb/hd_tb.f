@@ -9,4 +9,6 @@ formal/hd_fv_cond_check.sv
 formal/hd_fv_cb_check.sv
 formal/hd_fv_e2e_check.sv
 formal/hd_fv_jobs_check.sv
+formal/hd_fv_mvdr_check.sv
 formal/hd_fv_bind.sv
+formal/hd_fv_mvdr_bind.sv

@@ -10,4 +10,6 @@ rtl/mvdr/hd_mvdr_quant.sv
 rtl/mvdr/hd_mvdr_lane.sv
 rtl/mvdr/hd_mvdr_solve.sv
 rtl/mvdr/hd_mvdr.sv
+formal/hd_fv_mvdr_check.sv
+formal/hd_fv_mvdr_bind.sv
 dv/unit/mvdr/tb_mvdr.sv
