@@ -603,6 +603,24 @@ four passes (2,048 cycles), so the window does not hold back the target rate. Th
 build has no latency target and takes a window of 65,535 cycles, which never
 holds a job. The window and the fill are set in ADMIT_WINDOW.
 
+A weights job holds the QR array for a basis pass and its MVDR pass, Q cycles
+in all, during which the match engine would idle. Its span in the backlog is
+therefore Q instead of its match pass, with ``Q = B + (N + R) x max(2N, 27) +
+35P`` for N the build's largest N on its P QR processors, where ``B = 27N`` is
+the basis pass and ``R = N - P`` the recirculated rows (the last term is zero
+when R is zero). That gives 1,480 cycles in the large build and
+680 in the small build at the target sizes, against 1,424 and 674 measured in
+the QR unit test, so that the prediction never runs short of the array. A
+second count predicts the end of the QR work. A weights job sets it to its
+match start plus Q, and a job without weights that is admitted while it runs
+sets it to its match start plus B and takes a span of at least B. With no
+weights job in flight the count stays zero, and admission is exactly as
+described above. A stream of weights jobs is then spaced by Q (1,480 and 680
+cycles, against the targets of 1,536 and 768), and a weights job's predicted
+match start is still within the window, so its latency is at most the window
+plus the MVDR pass, the weights and the record (about 1,000, 520 and 150
+cycles), about 3,800 cycles against its target of 5,000.
+
 Records and completion
 ~~~~~~~~~~~~~~~~~~~~~~
 

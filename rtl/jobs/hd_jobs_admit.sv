@@ -84,12 +84,13 @@ module hd_jobs_admit
   localparam int unsigned MatchWordsMax = (Cfg.NumCh + Cfg.MatchElems - 1) / Cfg.MatchElems;
 
   // QR array time of a job. A weights job adds the MVDR pass, whose rows of [R_l | I] are 2N
-  // entries wide and whose N - P recirculated rows wait about 25 cycles per processor before
-  // they enter again.
+  // entries wide. The wait of the N - P recirculated rows is set so that the sum covers the
+  // occupancy that the QR unit test measures (1,424 cycles large, 674 small), because a
+  // prediction short of it lets weights jobs queue up to the credit.
   localparam int unsigned QrBasisCycles = Cfg.NumCh * QrW;
   localparam int unsigned MvdrRowCycles = (2 * Cfg.NumCh > QrW) ? 2 * Cfg.NumCh : QrW;
   localparam int unsigned RecircRows = (Cfg.NumCh > Cfg.QrProcs) ? Cfg.NumCh - Cfg.QrProcs : 0;
-  localparam int unsigned RecircWait = (RecircRows != 0) ? 25 * Cfg.QrProcs : 0;
+  localparam int unsigned RecircWait = (RecircRows != 0) ? 35 * Cfg.QrProcs : 0;
   localparam int unsigned QrWeightsCycles = QrBasisCycles + (Cfg.NumCh + RecircRows) *
       MvdrRowCycles + RecircWait;
 

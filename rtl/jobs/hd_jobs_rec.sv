@@ -91,6 +91,7 @@ module hd_jobs_rec
   logic    res_window_ok;
   logic    res_stopped;
   logic [RingPtrW-1:0] res_slot_mask;
+  logic [AxiAddrW-1:0] res_base;
   logic [AxiAddrW-1:0] res_addr;
   logic [RingW-1:0] ring;
   weights_t res_weights_q;
@@ -181,7 +182,10 @@ module hd_jobs_rec
   assign res_drop = res_q.self_test || res_stopped;
   assign res_window_ok = ((res_q.ring_idx - cpl_prod_q[ring]) >> WrTagW) == '0;
   assign res_slot_mask = RingPtrW'(((RingPtrW + 1)'(1) << size_i[ring]) - (RingPtrW + 1)'(1));
-  assign res_addr = cpl_base_i[ring] + (AxiAddrW'(res_q.ring_idx & res_slot_mask) <<
+  // A long slot starts on a multiple of its size, so that no record crosses a 4 KB boundary.
+  assign res_base = res_q.weights ? cpl_base_i[ring] & ~AxiAddrW'((1 << LongSlotShift) - 1) :
+      cpl_base_i[ring];
+  assign res_addr = res_base + (AxiAddrW'(res_q.ring_idx & res_slot_mask) <<
       (res_q.weights ? LongSlotShift : SlotShift));
   assign rec_load = res_valid_q && !res_drop && res_window_ok && !drain_i && !safe_state_i &&
       (!rec_valid_q || rec_ready_i);

@@ -10,14 +10,14 @@ module tb;
   localparam logic [31:0] ResetAdmitWindow = 32'h03B0_FFFF;
   localparam int unsigned LongRecordBytes = 172;
   localparam int unsigned LongSlotBytes = 256;
-  localparam int unsigned WeightsQrCycles = 640;
+  localparam int unsigned WeightsQrCycles = 680;
 `else
   localparam hd_cfg_t Cfg = HdCfgLarge;
   localparam logic [31:0] ResetCredit = 32'h4;
   localparam logic [31:0] ResetAdmitWindow = 32'h06E0_0834;
   localparam int unsigned LongRecordBytes = 336;
   localparam int unsigned LongSlotBytes = 512;
-  localparam int unsigned WeightsQrCycles = 1400;
+  localparam int unsigned WeightsQrCycles = 1480;
 `endif
   localparam int unsigned BasisQrCycles = Cfg.NumCh * 27;
   localparam logic [31:0] ResetRankFloor = 32'h40;
