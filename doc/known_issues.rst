@@ -113,14 +113,12 @@ Weaknesses
        SEED``) with the worst searched bases as directed cases, and the host
        can raise the floor.
    * - House rules
-     - hd_cov puts an ``if`` or ``for`` and its statement on one line in 17
-       places and uses a literal 8-bit shift width in five, hd_qr_shadow
-       uses literal 16-bit ratio widths where hd_pkg names ``RatioW``,
-       hd_axi_age writes its wrap limit as ``2'd2``, and some flags of
-       hd_cov's pipeline are not reset (valid bits that are reset qualify
-       them, and the four-state runs show no unknown value). These were
-       found by reading and not changed, because the layouts were made from
-       this RTL.
+     - Some flags of hd_cov's pipeline are not reset (valid bits that are
+       reset qualify them, and the four-state runs on the RTL of 781b6f6
+       showed no unknown value). This was found by reading and not changed.
+       The literal widths of hd_cov, hd_qr_shadow, hd_axi_age and the job,
+       check, record, self-test and inbound checker units of the same
+       finding now have names.
    * - hd_e2e verdict
      - The verdict comes 7 cycles after an object's last beat, against 5 in the
        planned cycle budget, because it waits for the object's landing

@@ -721,10 +721,11 @@ accumulation. The synthesized area of hd_qr grows by about 15%.
 
 RANK_FLOOR keeps its own rule, twice the largest rounding residue that the
 array leaves in r_kk of an exactly dependent column. At 27 bits and 24
-micro-rotations the rank cases of the QR unit test leave at most 10 in the
-large build and 6 in the small build, so the reset value is 0x14 in the new
-scale of B. The residue was measured with the unit test's model, which matches
-the array bit for bit, and no accuracy result was used.
+micro-rotations the rank cases of the QR unit test first gave at most 10, and
+the reset value was 0x14. An adversarial search of the unit test's model,
+which matches the array bit for bit, later found 22, so the reset value is now
+0x40. The search and its limits are given with the rank floor in the interface
+specification, and no accuracy result was used.
 
 Each added micro-rotation lengthens the array latency by about N + 2 Kb
 cycles. The QR unit test measures 874 cycles in the large build and 426 in the
@@ -780,7 +781,10 @@ offset.
 Accuracy runs
 ~~~~~~~~~~~~~
 
-The accuracy runs give the figures below at RANK_FLOOR 0x14. Seed 1 is a
+The accuracy runs give the figures below at RANK_FLOOR 0x14. At the reset
+value 0x40 the seed-1 runs of both builds give the same figures
+(``SEED=1 dv/run.sh accuracy BUILD``), and the emulation keeps the same rows
+and peaks in all 4,000 scenes of seed 1. Seed 1 is a
 tuning seed of the word sweep. Seeds 4 and 5 were held out and run once,
 after the widths were fixed. Every run meets both the index target (99%) and
 the offset target (every matched peak within 0.05 grid step). These runs were
