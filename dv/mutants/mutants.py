@@ -16,7 +16,7 @@ TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 NOTE = "# deliberate test bugs: each row is applied to a copy of the RTL by mutants.py, never to the product\n"
 
-UNITS = ["jobs", "axi", "e2e", "cond", "cov", "qr", "cb", "match", "peak", "safety", "alive"]
+UNITS = ["jobs", "axi", "e2e", "cond", "cov", "qr", "cb", "match", "peak", "safety", "alive", "mvdr"]
 
 # shared cells that belong to one unit's draw
 FILE_UNITS = {"rtl/common/hd_secded_enc.sv": "cb", "rtl/common/hd_secded_dec.sv": "cb",
@@ -130,7 +130,7 @@ def draw(args):
 def default_test(unit):
     own = {"axi": "unit-axi", "e2e": "unit-e2e", "qr": "unit-qr", "peak": "unit-peak", "match": "unit-match",
            "safety": "unit-safety", "alive": "unit-safety", "cond": "unit-front", "cov": "unit-front",
-           "cb": "unit-front", "jobs": "unit-jobs"}
+           "cb": "unit-front", "jobs": "unit-jobs", "mvdr": "unit-mvdr"}
     return own[unit]
 
 
