@@ -48,7 +48,8 @@ module hd_ram_1r1w #(
   localparam int unsigned Bits = Words * Width;
 
   if (Bits <= FlopMaxBits) begin : g_flops
-    logic [Width-1:0] mem_q[Words];
+    // a whole power of two of words, so that no read passes the end of the array
+    logic [Width-1:0] mem_q[1 << AddrW];
 
     always_ff @(posedge clk_i) begin
       if (we_i) begin

@@ -93,6 +93,7 @@ module hd_e2e_rec
   logic long_load;
   logic long_done;
   logic [LongBeats-1:0][DataW-1:0] long_record;
+  logic [(1 << BeatW)-1:0][DataW-1:0] long_words;
   logic beat_load;
   logic [BeatW-1:0] beat_idx;
   logic [DataW-1:0] beat_q;
@@ -189,6 +190,8 @@ module hd_e2e_rec
   // The long record is read a bus beat a cycle for its CRC. Its first 64 bytes then go out like
   // a short record, and its other beats follow their handshake.
   assign long_record = (LongBeats * DataW)'({weight_words(rec_weights_i), record});
+  // the beat index reaches a whole power of two, so the words past the record read zero
+  assign long_words = ((1 << BeatW) * DataW)'(long_record);
 
   assign long_start  = (long_q == LongIdle) && rec_valid_i && rec_cmd_i.weights;
   assign long_load   = (long_q == LongSend) && !s1_valid_q && out_move;
@@ -267,7 +270,7 @@ module hd_e2e_rec
   end
 
   always_ff @(posedge clk_i) begin
-    if (beat_load) beat_q <= long_record[beat_idx];
+    if (beat_load) beat_q <= long_words[beat_idx];
   end
 
   // the valid bytes of the last beat move to the top, because leading zero bytes leave a zero

@@ -35,6 +35,7 @@ module hd_mvdr_lane
 );
 
   localparam int unsigned NumCh = Cfg.NumCh;
+  localparam int unsigned ChSelW = $clog2(NumCh);
 
   // d shares the normalization of s, and c that of z
   if (DMantW != MantW || CMantW != MantW) begin : gen_mant_check
@@ -77,6 +78,8 @@ module hd_mvdr_lane
   acc_t [NumCh-1:0] y_q;
   logic [NumCh-1:0][LenW-1:0] ty_q;
   hd_mvdr_float_t [NumCh-1:0] z_q;
+  logic [ChSelW-1:0] op_col;
+  logic [ChSelW-1:0] op_row;
   logic signed [ExpW-1:0] max_ze_q;
   hd_mvdr_mant_t dm_q;
   logic signed [ExpW-1:0] de_q;
@@ -103,10 +106,13 @@ module hd_mvdr_lane
   hd_mvdr_mulz_t [3:0] mul_b;
   logic signed [ExpW-1:0] op_lsb;
 
-  assign z_sel = z_q[op_i.col];
-  assign a_sel = steer_i[op_i.col];
+  // the indices are cut to the build's channels, so no read passes the end of the arrays
+  assign op_col = op_i.col[ChSelW-1:0];
+  assign op_row = op_i.row[ChSelW-1:0];
+  assign z_sel = z_q[op_col];
+  assign a_sel = steer_i[op_col];
   assign row_lsb = max_exp(
-      ExpW'(signed'({1'b0, ty_q[op_i.row]})), max_ze_q + ExpW'(UZBound)
+      ExpW'(signed'({1'b0, ty_q[op_row]})), max_ze_q + ExpW'(UZBound)
   ) - ExpW'(AccW - HeadroomW);
   assign x_re = MulXW'(rd_data_i.re);
   assign x_im = MulXW'(rd_data_i.im);
@@ -185,7 +191,7 @@ module hd_mvdr_lane
     m0_q.exponent <= z_sel.exponent;
     mul_a_q <= mul_a;
     mul_b_q <= mul_b;
-    y_row_q <= y_q[op_i.row];
+    y_row_q <= y_q[op_row];
     if (op_i.valid && (op_i.kind == OpB) && op_i.first) lsb_q <= row_lsb;
   end
 
