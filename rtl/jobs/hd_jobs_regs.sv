@@ -319,9 +319,9 @@ module hd_jobs_regs
   assign base_busy = ring_enable_o[ring] || ring_reading_i[ring];
   assign enable_stopped = wdata[0] && ring_stopped_o[ring];
 
-  // The record stride follows WEIGHTS, so it changes only on a ring that is disabled, also in the
-  // written value, and has no job in flight.
-  assign weights_busy = (wdata[RingCtrlWeights] != ring_weights_o[ring]) && (ring_busy || wdata[0]);
+  // The record stride follows WEIGHTS, so it changes only on a ring that is disabled and has no
+  // job in flight. A write that also sets ENABLE is taken, and the ring's first job uses it.
+  assign weights_busy = (wdata[RingCtrlWeights] != ring_weights_o[ring]) && ring_busy;
 
   // a write met by running state is decided here once, for both pslverr and PROG_ERROR
   always_comb begin
@@ -632,7 +632,7 @@ module hd_jobs_regs
       ring_enable_o
   ) | ~$past(
       ring_idle_i
-  ) | ring_enable_o)) == '0);
+  ))) == '0);
 
   a_clear_after_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(

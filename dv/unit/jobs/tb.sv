@@ -1543,8 +1543,8 @@ module tb;
     end
     $display("dropped descriptor read done");
 
-    // WEIGHTS is refused on a live ring, in the write that disables it, with a job in flight and
-    // in a write that enables it, and taken on a disabled idle ring
+    // WEIGHTS is refused on a live ring, in the write that disables it and with a job in flight,
+    // and taken on a disabled idle ring, also in a write that enables it
     begin
       int unsigned pulses;
       int unsigned clears;
@@ -1574,18 +1574,19 @@ module tb;
       hold_done = 1'b0;
       wait_cpl(3, 16'd1);
       rd_check(ring_reg(3, OffRingStatus), 32'h4, 32'h7);
-      wr(ring_reg(3, OffRingCtrl), 32'h131, 1'b1);
-      rd_check(ring_reg(3, OffRingCtrl), 32'h30);
+      wr(ring_reg(3, OffRingCtrl), 32'h131);
+      ring_weights_model[3] = 1'b1;
+      rd_check(ring_reg(3, OffRingCtrl), 32'h131);
       repeat (4) @(posedge clk);
-      if (prog_pulses != pulses + 4)
-        fail($sformatf("%0d refused WEIGHTS writes reported, expected 4", prog_pulses - pulses));
+      if (prog_pulses != pulses + 3)
+        fail($sformatf("%0d refused WEIGHTS writes reported, expected 3", prog_pulses - pulses));
       rd_check(RegProgError, 32'h8);
       wr(RegProgError, 32'h8);
       wr(ring_reg(3, OffRingCtrl), 32'h130);
-      ring_weights_model[3] = 1'b1;
+      wait_idle(3);
       rd_check(ring_reg(3, OffRingCtrl), 32'h130);
       repeat (4) @(posedge clk);
-      if (prog_pulses != pulses + 4) fail("WEIGHTS taken on an idle ring raised a programming error");
+      if (prog_pulses != pulses + 3) fail("WEIGHTS taken on an idle ring raised a programming error");
       $display("weights refusal done");
 
       // tokens and long records of a weights ring, with poisoned jobs, a job without peaks and
