@@ -30,6 +30,28 @@ Missed targets
        by 3 ps. The miss lies inside the 150 ps held back, and the small
        build's layout meets setup with +197 ps at WC on the routed wires
        (``syn/README.rst``).
+   * - Synthesis of hd_mvdr alone (``make synth-unit UNIT=hd_mvdr``)
+     - The MVDR unit misses 450 MHz by 16 ps in synthesis of the unit
+       alone, on the lane's 28 x 19 multiplier, while a lane alone meets it by
+       20 ps. A split of the multiplier over two stages missed by 59 ps and
+       was not kept. One run had its latest path in the 35-bit divider of a
+       lane. The closure of the MVDR weights (synthesis and layout of both
+       builds) has not been done, and no other unit was synthesized again.
+
+Not built yet
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Feature
+     - State
+   * - Codeword fetch beside a pass
+     - hd_match serves a codeword fetch of hd_mvdr only between two passes,
+       never beside a pass on another bank, because that needs a second read
+       port and decoders in hd_cb and two ECC events in one cycle. A fetch
+       waits for at most the pass under way (511 cycles in the large build).
 
 Weaknesses
 ----------
@@ -112,6 +134,43 @@ Weaknesses
        both builds passes at seeds 1 to 5 (``bash dv/unit/qr/run.sh BUILD
        SEED``) with the worst searched bases as directed cases, and the host
        can raise the floor.
+   * - MVDR pass below the floor
+     - A boundary vectoring of the QR array whose input lies below
+       RANK_FLOOR applies the identity rotation, also on the first row of an
+       MVDR pass. That row is then not rotated into the processor's stored
+       row, so u_kk and that Q^H row stay zero, where the architecture has the
+       processor take the first row whatever its value. The row counts stay
+       fixed by position (asserted), and u_kk = 0 makes R_l singular by
+       hd_mvdr's rule whenever RANK_FLOOR is above zero, so no weights are
+       computed from such a factor. With RANK_FLOOR = 0 an all-zero R_l gives
+       the weight status ok with zero weights and an exponent of -128. Found
+       by the numeric model (``qr_model.mvdr_pass`` of an all-zero matrix).
+   * - Formal proof of hd_mvdr
+     - The pairing proof of hd_mvdr (``hd_fv_mvdr``) runs with the solver
+       replaced by a stand-in that follows its control order, the singular
+       test cut and the RAM data free, and with tags counting modulo 4
+       instead of 16, because pdr did not finish within 600 processor seconds
+       with the real sequencer or 16 tags. That the real solver follows the
+       stand-in's order is not proved. The same property runs as SVA in the
+       hd_mvdr unit testbench and the top-level testbench.
+   * - Weights accuracy
+     - The 2,000-scene figures of the weights (at least 99% within 1% of the
+       float model, distortionless response) come from the emulation of the
+       whole MVDR chain (``python3 dv/scripts/hd_mvdr.py budget``), which the
+       RTL matches bit for bit in the unit tests. The top-level accuracy runs
+       of the weights (``mvdr_accuracy``, ``mvdr_accuracy0``) check 200
+       scenes per build in ``make test``, because the expected weights take
+       about a second a scene in the emulation.
+   * - Admission of weights jobs
+     - The QR time that admission predicts for a weights job is a constant
+       of the build's largest N (1,480 cycles large, 680 small), chosen to
+       cover the occupancy that the QR unit test measures (1,424 and 674). A
+       weights job with a smaller N is predicted at the same time, which
+       spaces its fetches more than needed.
+   * - hd_cov waiting for the matrix buffer
+     - hd_cov shows busy with no movement while a weights job waits for
+       hd_qr to release the matrix buffer, so a WATCHDOG bound below the
+       array's time for one weights job could trip its stage watchdog.
    * - House rules
      - Some flags of hd_cov's pipeline are not reset (valid bits that are
        reset qualify them, and the four-state runs on the RTL of 781b6f6
