@@ -367,10 +367,10 @@ in the last column are planned and have not yet been run.
      - hd_qr emits exactly one factor entry per weights token, an empty one
        when it ran no pass, tagged with the job's sequence number. hd_mvdr
        pops one entry per weights token and asserts the tag.
-     - ``weights_pairing`` (jobs poisoned at admission, at the snapshot
-       check, in the match pass by a double-bit error and jobs with no peaks,
+     - ``mvdr_poison`` (jobs poisoned at admission, at the snapshot check,
+       in the match pass by a double-bit error and a job with no peaks,
        between good jobs, every record's weights checked against its own
-       scene), ``unit-qr`` (empty factor), ``unit-mvdr`` (poisoned, peakless
+       scene), ``hd_fv_mvdr`` (pairing proof and its SVA), ``unit-qr`` (empty factor), ``unit-mvdr`` (poisoned, peakless
        and empty entries)
    * - DR20
      - A weights job whose match pass meets a double-bit error is poisoned and
@@ -382,9 +382,10 @@ in the last column are planned and have not yet been run.
      - The count drops exactly once, where hd_mvdr decides (fetch done or none
        needed). Every count is zero whenever the pipeline is empty, which is
        asserted, and the engine clear clears the counts.
-     - ``weights_bank_release`` (a double-bit flip in a weights job's pass
-       followed by a reload of the bank and a self-test on it, and jobs with
-       no peaks and singular jobs followed by a reload), ``unit-mvdr``
+     - ``mvdr_poison`` (a double-bit flip in a weights job's pass followed by a
+       reload of the bank), ``mvdr_ecc`` (a double-bit flip in a fetched word
+       followed by a reload and a self-test with WEIGHTS on the bank),
+       ``mvdr_singular`` (peakless and singular jobs followed by a reload), ``unit-mvdr``
        (release checker), ``unit-front`` (both decrement ports in one cycle)
    * - DR21
      - An all-zero block gives R_l = 0, so every boundary vectoring sees zero
@@ -399,8 +400,8 @@ in the last column are planned and have not yet been run.
        Q^H row, and the singular test is hd_mvdr's, on RANK_FLOOR.
      - ``unit-qr`` (MVDR pass of an all-zero, a rank-one and a one-source
        30 dB R_l at N = P, P + 1 and 2P against the model),
-       ``weights_singular`` (a zero channel and an all-zero block give the
-       singular status and no X)
+       ``mvdr_singular`` (a zero channel and an all-zero block give the
+       singular or none status and no X)
    * - DR22
      - The host sets WEIGHTS on a live ring of 32 slots of 64 bytes. Job 9's
        record goes to the base plus 9 x 512, outside the ring, with a valid
@@ -410,8 +411,8 @@ in the last column are planned and have not yet been run.
      - WEIGHTS changes only while the ring is disabled and idle, and any other
        write that would change it is refused whole and reported. The slot
        size travels in the token.
-     - ``meet_weights`` (WEIGHTS written on an enabled ring with jobs in
-       flight and in the cycle that disables the ring, records at the old
+     - ``mvdr_weights_reg`` (WEIGHTS written on an enabled ring with jobs in
+       flight and in the write that disables the ring, records at the old
        stride), ``unit-jobs`` (refusal cases)
    * - DR23
      - With load_frac = 0, FB off, four sources at 30 dB, L = 32 and N = 16,
@@ -427,7 +428,8 @@ in the last column are planned and have not yet been run.
        stated with no target. w = z / (a^H z) with the complex divisor.
      - The MVDR error budget over 2,000 scenes of each build with load_frac
        from 1 up, a second run at load_frac = 0 reported,
-       ``accuracy_weights`` on the RTL, and the distortionless check on every
+       ``mvdr_accuracy`` and ``mvdr_accuracy0`` on the RTL (200 scenes a
+       build), and the distortionless check on every
        vector
 
 The QR occupancy of a weights job (about 1,200 to 1,460 cycles against

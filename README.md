@@ -3,8 +3,10 @@
 Herder-DOA is a super-resolution angle-of-arrival engine for 77 GHz imaging
 radar. It sits after the range-Doppler CFAR stage, fetches each detection's
 virtual-array snapshots over AXI4, estimates up to four angles by projection
-and parallel matching pursuit, and writes a 64-byte angle record. Every object
-that it reads or writes carries a data ID, a sequence counter and a CRC-32.
+and parallel matching pursuit, and writes a 64-byte angle record. A ring can
+also ask for the MVDR beam weights toward each reported angle, which follow the
+angles in a longer record. Every object that it reads or writes carries a data
+ID, a sequence counter and a CRC-32.
 
 ```
             APB4                      alive x4        fault pair, irq x2, own alive
@@ -16,12 +18,13 @@ that it reads or writes carries a data ID, a sequence counter and a CRC-32.
         | admission  |-------+
         | records    |       |
         +--^------+--+       v
-   verdicts|      |    +-----------+   +---------+   +--------+   +----------+   +---------+
-           |      |    |  hd_cond  |-->| hd_cov  |-->| hd_qr  |-->| hd_match |-->| hd_peak |--> results
-           |      |    | calibrate |   | R, FB,  |   | CORDIC |   | 64 cMAC  |   | top-K,  |   to hd_jobs
-           |      |    | normalize |   | basis   |   | Givens |   | |Q^H a|^2|   | interp. |
-           |      |    +-----^-----+   +---------+   +--------+   +----^-----+   +---------+
-           |      | commands |  committed slots                        | bank words
+   verdicts|      |    +-----------+   +---------+   +--------+   +----------+   +---------+   +---------+
+           |      |    |  hd_cond  |-->| hd_cov  |-->| hd_qr  |-->| hd_match |-->| hd_peak |-->| hd_mvdr |--> results
+           |      |    | calibrate |   | R, FB,  |   | CORDIC |   | 64 cMAC  |   | top-K,  |   | U z = y |   to hd_jobs
+           |      |    | normalize |   | basis,  |   | Givens,|   | |Q^H a|^2|   | interp. |   | weights |
+           |      |    |           |   | R_l     |   | MVDR   |   |          |   |         |   | factors |
+           |      |    +-----^-----+   +---------+   +--------+   +----^-----+   +---------+   +----+----+
+           |      | commands |  committed slots                        | bank words, fetch <-------+
         +--+------v----+     |                                   +-----+-----+
         |    hd_e2e    |-----+  staging slots                    |   hd_cb   |
         | CRC, counter |-------------------------------------->  |  banks    |
@@ -63,6 +66,15 @@ that it reads or writes carries a data ID, a sequence counter and a CRC-32.
   and peaks, run through the whole datapath ahead of the rings.
 - Stray AXI R and B beats dropped and reported, and register writes that meet
   running state refused and reported, so that no write corrupts the block.
+- MVDR beam weights for the rings that set RING_CTRL.WEIGHTS: the loaded
+  covariance R_l formed in hd_cov, its complex Givens QR in an MVDR pass of
+  the same QR array (two sweeps through a recirculation buffer when N exceeds
+  the row processors), and hd_mvdr, which reads the peaks' codewords through
+  the match engine and solves for w = R_l^-1 a / (a^H R_l^-1 a) with 4 complex
+  MACs (2 small), a complex divisor and one exponent per vector. The weights
+  follow the angles in a 336-byte record (172 small) in 512-byte slots (256
+  small), written as one burst and retried whole. A self-test can run the
+  weights too.
 
 The specification is `doc/interface.rst`, the contracts between units are in
 `doc/microarchitecture.rst`, and the design review is `doc/design_review.rst`.
@@ -103,42 +115,57 @@ any check that failed. `make test/NAME` runs one test of the report's list
 (`make test/smoke-small`) and fails with it. The tools used for each step and
 their versions are listed in `tools/README.rst`.
 
-## Version 1.0
+## Version 1.0 and the MVDR weights
 
 The ID register reads version 1.0, and every feature of the requirements is
 built. The QR array works on 27-bit words with 24 micro-rotations where the
 requirements name 20-bit CORDIC cells, because neither 20-bit nor 24-bit
 words reach the accuracy target (numeric precision section of
-`doc/microarchitecture.rst`). Both builds are signed off on the release RTL.
-The small build is laid out whole and the large build unit by unit, every top
-routed with no DRC violation and no negative slack at either corner, and
-every routed netlist was proved equal to its RTL (`syn/README.rst`). The
-small build misses the synthesis estimate with the 150 ps held back by 63 ps.
-Open points are listed in `doc/known_issues.rst`.
+`doc/microarchitecture.rst`). Both builds were signed off on the release RTL
+(781b6f6 and the commits the results table names): the small build laid out
+whole and the large build unit by unit, every top routed with no DRC
+violation and no negative slack at either corner, and every routed netlist
+proved equal to its RTL (`syn/README.rst`). The small build misses the
+synthesis estimate with the 150 ps held back by 63 ps.
+
+The MVDR beam weights, the first item of the later work, are now built in RTL,
+wired in both builds and tested at unit and top level. Their closure
+(coverage goals of their own, synthesis and layout of both builds, the
+team-simulator and gate-level runs) has not been done, so the sign-off above
+covers the RTL before them. Open points of both are listed in
+`doc/known_issues.rst`.
 
 The changes since the previous state of the repository:
 
-- The large build's admission window resets to 2,100 cycles (was 2,200), so
-  a record write held 50 cycles on the bus keeps the latency target. The
-  specification states the write back-pressure that the latency target
-  allows and that at most four record writes wait for their B responses.
-- A build whose codewords span more than two match words is refused at
-  elaboration, because the admission backlog does not predict it.
-- New tests: `latency_wbp` (latency with every record write held 50
-  cycles), `review_safe_accept`, `review_bus_bound` and `review_desc_drop`,
-  and a unit case of the bus timeout across four stamp wraps. The safe-entry
-  tests now enter the safe state at every cycle of each held transfer,
-  `ecc_drain` places the engine reset on every edge around the read of the
-  flipped codeword and fails on the design without the decoder wait, and the
-  APB host fails a placed access that does not begin on its edge. The QR unit
-  test checks r_kk at and one below RANK_FLOOR and the rank threshold.
-- Layout: the outputs of the small build's kept units and their drivers are
-  held through floorplan, unread and constant ones to the end, and the tops
-  that hold the score RAMs take a wider macro halo across the RAMs' pin
-  edges, with left-facing RAMs mirrored.
-- Release sign-off on the release RTL: synthesis of both builds, layouts of
-  the small build whole and of every unit of the large build with their
-  proofs, the gate-level tests and the team-simulator runs.
+- MVDR weights: RING_CTRL.WEIGHTS (refused unless the ring is disabled and
+  idle), the load_frac descriptor field, ST_MVDR for the self-test, the
+  loaded matrix and its buffer in hd_cov, the MVDR pass of hd_qr with its
+  recirculation and factor buffers, the codeword fetch of hd_match between
+  passes, the new unit hd_mvdr under `rtl/mvdr/`, the second bank count port
+  of hd_cb, the long record in hd_jobs, hd_e2e and hd_axi, the QR time of
+  weights jobs in admission, and the signature over the weights. The
+  specification, the unit contracts, the numeric definition and error budget
+  (`dv/scripts/hd_mvdr.py`), the design review's DR19 to DR23 and the test
+  plan cover them.
+- Tests: 14 top-level tests of the weights in each build (`mvdr_*`), a unit
+  testbench of hd_mvdr against the emulation bit for bit, MVDR cases in the
+  QR, covariance, match, codebook, job, e2e, AXI and safety unit tests, a
+  formal proof that hd_mvdr pairs every weights token with its own factor
+  (`hd_fv_mvdr`, also as SVA in both testbenches), and planted faults M52 to
+  M59.
+- RANK_FLOOR resets to 0x40 (was 0x14), twice the largest residue of a
+  dependent column that a search of the array's model found (22), with the
+  search in `dv/scripts/hd_floor_search.py` and the worst bases as directed
+  QR cases. The accuracy runs give the same figures as before.
+- Named widths in the job, check, record, self-test and inbound checker
+  units, hd_cov, hd_qr_shadow and hd_axi_age, with hd_cov's statements one
+  to a line. A property of hd_axi_age now fails on a second timeout of one
+  entry without a new start.
+- Testbench: every check of FAULT_STATUS and FAULT_ENABLE covers all 22
+  sources, the bus checker ends the oldest write of the B response's ID,
+  and the testbench compiles in the team simulator without warnings. The
+  placed register accesses of the meet tests go through the APB host's
+  placed-access check, which fails an access held up by the record consumer.
 
 ## Measured results
 
