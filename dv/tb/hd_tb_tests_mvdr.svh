@@ -359,8 +359,10 @@ task automatic test_mvdr_weights_reg();
   weights_write_refused(RingWeights | 32'h1, "WEIGHTS set on an enabled ring");
   weights_write_refused(RingWeights | 32'h70, "WEIGHTS set in the write that clears ENABLE");
 
-  // disabled with jobs still in flight
+  // disabled with jobs still in flight, every one admitted first, because clearing ENABLE stops
+  // admission and a job not yet admitted would wait for the ring's next enable
   for (int j = 0; j < 4; j++) submit_scene(1, cases.scenes[j+4]);
+  wait_admitted(1, desc_prod[1] - 16'd1);
   reg_write(ring_reg(1, OffRingCtrl), 32'h0);
   clear_faults();
   host.poll_then_access(ring_reg(1, OffRingStatus), 32'h5, 32'h0, 20_000, 1'b1,
