@@ -1210,25 +1210,36 @@ mvdr_selftest       A self-test on frame scene 0 with ST_MVDR.WEIGHTS and load_f
                     signature on over the weight words of the reported angles. It must pass, a
                     mismatch must follow when the lowest bit of weight 0 of angle 0 is flipped
                     in the expectation, and without WEIGHTS the plain signature must pass
-mvdr_accuracy       2,000 generated scenes on four weights rings, load_frac drawn per scene
-                    log-uniform over 1 to 4,096. At least 99% of the weight vectors within 1%
-                    of the float model, every vector within 1% of ``w^H a = 1``
+mvdr_accuracy       Generated scenes (200 in ``make test``, ``JOBS``) on four weights rings,
+                    load_frac drawn per scene log-uniform over 1 to 4,096. At least 99% of the
+                    weight vectors within 1% of the float model, every vector within 1% of
+                    ``w^H a = 1``
 mvdr_accuracy0      The same scenes at load_frac 0. The figures are printed and not judged
 mvdr_throughput     Four weights rings, frame scenes at load_frac 0x148, AW and W ready in 60% of
-                    the cycles, 400 jobs (``+JOBS``). At most 1,536 cycles per record (768 small)
+                    the cycles, 2,000 jobs in ``make test``. At most 1,536 cycles per record (768 small)
                     by the fit of the throughput run, and a latency of at most 5,000 cycles (large)
-mvdr_mixed          Ring 0 with WEIGHTS and rings 1 to 3 without, admitted in turn (1:3). Every
-                    DoA record within 3,000 cycles (large). The rate and the weights latency are
-                    printed
+mvdr_mixed          Ring 0 with WEIGHTS and rings 1 to 3 without, admitted in turn (1:3), 800
+                    jobs in ``make test``. Every DoA record within 3,000 cycles (large). The rate
+                    and the weights latency are printed
 ==================  ===============================================================================
 
 ``mvdr_accuracy`` and ``mvdr_accuracy0`` take their scenes from the scene
 generator at test time, as ``accuracy`` does, and their expected records from
-``dv/tests/cases/hd_weights.py --source run --draw SEED``. ``mvdr_ecc`` and
+``dv/tests/cases/hd_weights.py --source run --draw SEED``, which takes about
+a second a scene, so ``make test`` runs them at 200 scenes. The 2,000-scene
+figures of the weights come from the emulation's error budget (numeric
+precision section of the microarchitecture). ``mvdr_ecc`` and
 ``mvdr_selftest`` take the plain signature of frame scene 0 from the
-emulation (``+ST_SIG``), as ``selftest`` does. The tests were compiled against
-the top level without the MVDR units and have not run on the RTL of the
-feature.
+emulation (``+ST_SIG``), as ``selftest`` does. The four measurement tests run
+without coverage, as the other measurement tests do.
+
+On the integrated RTL (Verilator, seed 1, before the CI run that the README
+names), ``mvdr_format``, ``mvdr_shapes``, ``mvdr_poison``, ``mvdr_ecc``,
+``mvdr_singular``, ``mvdr_slverr``, ``mvdr_safe``, ``mvdr_reset`` and
+``mvdr_selftest`` passed in both builds. ``mvdr_weights_reg`` failed in both
+builds because it disabled its ring before every submitted job was admitted,
+and the specification stops admission when ENABLE clears. The test now waits
+for the admissions first.
 
 Results
 -------
