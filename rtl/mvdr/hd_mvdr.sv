@@ -483,6 +483,11 @@ module hd_mvdr
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     (wgt_we != '0) || (wgt_exp_we != '0) |-> wgt_open_q && !out_valid_q);
 
+  // the weights stay open only while the job that opened them solves
+  a_weights_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    wgt_open_q |-> (state_q == CtlSolve));
+
   // one count release per weights token with its bank held, counted from the decision
   logic dec_owed_q;
 

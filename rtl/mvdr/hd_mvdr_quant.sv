@@ -195,6 +195,18 @@ module hd_mvdr_quant
   assign vec_exp_o = exp_q;
 
 `ifndef SYNTHESIS
+  // the rounding pipeline carries only what entered it
+  a_round_stage :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    qt_valid_q |-> $past(round_valid_i));
+
+  a_clip_stage :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    qr_valid_q |-> $past(qt_valid_q));
+
+  a_write_stage :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) out_we_o |-> $past(qr_valid_q));
+
   a_one_use :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     !(top_valid_i && round_valid_i));
