@@ -345,7 +345,8 @@ Review of the MVDR beam weights
 The MVDR section of the architecture was reviewed in the same way, from the
 requirements and the architecture description. All five findings held, and
 the architecture and the specification were fixed. The tests and runs named
-in the last column are planned and have not yet been run.
+in the last column ran on the RTL of the feature and passed in both builds
+(``.ci/run`` on 861af25, which the README gives).
 
 .. list-table::
    :header-rows: 1

@@ -1239,7 +1239,8 @@ names), ``mvdr_format``, ``mvdr_shapes``, ``mvdr_poison``, ``mvdr_ecc``,
 ``mvdr_selftest`` passed in both builds. ``mvdr_weights_reg`` failed in both
 builds because it disabled its ring before every submitted job was admitted,
 and the specification stops admission when ENABLE clears. The test now waits
-for the admissions first.
+for the admissions first. In the run of ``.ci/run`` on 861af25 every one of
+the 14 tests passed in both builds, with the figures that the README gives.
 
 Results
 -------

@@ -197,6 +197,34 @@ value of ADMIT_WINDOW in the large build (2,200 and 2,100 cycles).
 | Gate-level tests (`frame`, `smoke`, `reset`, `e2e`, `alive`, `safe`, `ctrl_*`) on the synthesized netlist, four-state from X, control outputs known after reset | pass | 17 of 17 | not run | `make gate`, 781b6f6 |
 | Layout at the WC and BC corners: routed, no DRC, no negative setup or hold slack, routed netlist proved equal to the RTL | all tops | whole: routed with 0 DRC, setup +197 / +1,040 ps and hold +55 / +23 ps at WC / BC, 12 of 12 unit proofs proved (d4b83d9) | 11 of 11 units pass and are proved equal, worst setup +165 / +896 ps and worst hold +28 / +19 ps at WC / BC | `make pnr`, 781b6f6 for the large units but hd_jobs (eac9a8d) and hd_peak (5f2036f) |
 
+The MVDR weights, measured on the RTL of d819234 (Verilator, seed 1) in the
+run of `.ci/run` below, unless the row names a unit test or the emulation.
+The targets are those of the architecture's MVDR section.
+
+| Figure | Target | Small build | Large build | Make target |
+|---|---|---|---|---|
+| Cycles per weights record, 2,000 jobs at the target sizes (load_frac 0x148), reads of 100 to 400 cycles, write back-pressure | 768 small, 1,536 large | 674.0001 | 1,480.0015 | `make test` (`mvdr_throughput`) |
+| Worst latency of a weights job in that stream (cycles) | 5,000 (large) | 3,363 (no target) | 3,503 | same run |
+| Worst DoA latency in a 1:3 mix with weights jobs, 800 jobs | 3,000 (large) | 2,144 (no target) | 2,735 | `make test` (`mvdr_mixed`) |
+| Weight vectors within 1% of the float model, load_frac drawn from 1 up, 200 scenes | 99% | 600 of 600 (worst 0.12%) | 800 of 800 (worst 0.16%) | `make test` (`mvdr_accuracy`) |
+| The same at load_frac = 0 | measured | 600 of 600 (worst 0.19%) | 800 of 800 (worst 0.50%) | `make test` (`mvdr_accuracy0`) |
+| Worst abs(w^H a - 1) over every vector of the stream and accuracy runs | 1% | 0.09% | 0.08% | `make test` (`mvdr_*`) |
+| Weight vectors within 1% of the float model, 2,000 scenes a build, load_frac log-uniform over 1 to 4,096, emulation | 99% | 6,000 of 6,000 (worst 0.14%) | 8,000 of 8,000 (worst 0.23%) | `python3 dv/scripts/hd_mvdr.py budget` |
+| QR occupancy of a weights job (cycles) | within the record target | 674 | 1,424 | `make test` (`unit-qr`) |
+| hd_mvdr, factor and peaks to result (cycles) | about 500 | 469 | 517 | `make test` (`unit-mvdr`) |
+
+The run of `.ci/run` on a clean clone of 861af25 with an empty HOME passed
+lint, elab, formal (24 of 24 proof tasks), mutants (53 rows: 45 killed, 6
+proved equivalent, 2 waived) and test (184 passed, none failed) in 34
+minutes on eight cores, and failed coverage only because four waivers of
+hd_e2e_check still named the lines before the width names moved them. With
+the waivers moved (d819234, no RTL change), `dv/coverage.sh` on the data of
+that run passes: 98.3% lines and 95.4% branches small, 98.1% and 95.4% large,
+41 of 41 cover points in each build. The DoA figures of that run are those of
+the table above (256.0001 and 511.9999 cycles per record, worst latencies of
+1,576 and 2,657 cycles, accuracy unchanged). `.ci/run` was not run again after
+d819234.
+
 The Verilator figures and every other test of `make test` come from one run
 of `.ci/run` on a clean clone of 669407b with an empty HOME, which passed
 every check (lint, elab, formal, mutants, 154 tests passed and none failed,
@@ -214,7 +242,9 @@ section of `doc/microarchitecture.rst`, and every open point is listed in
 
 `make pnr`, `make gate`, `make test-x`, `make test-random-start`, `make synth`
 and `make model` run outside CI. `make model` was not run on this version,
-and the others were run as the table states. The large build's netlist is not
+and the others were run as the table states, on the RTL before the MVDR
+weights. None of them was run on the RTL with the MVDR weights, except
+`make synth-unit UNIT=hd_mvdr` (a miss, in `doc/known_issues.rst`). The large build's netlist is not
 simulated, and the unit testbenches run in the team simulator by hand only.
 The layout flow and its results, with the RTL commit of each layout, are
 described in `syn/README.rst`, and the commands of each tool are in `tools/`.
