@@ -85,7 +85,7 @@ Software includes `sw/hd_doa_regs.h`.
 ```
 make lint       # Verilator -Wall and slang on both builds
 make elab       # design check of both builds: no latch, loop, undriven or multiply driven net, no read past an array's end
-make formal     # SymbiYosys proofs of slot, bank, CRC and record-order rules (small build)
+make formal     # SymbiYosys proofs of slot, bank, CRC, record-order and MVDR pairing rules (small build)
 make mutants    # the planted-fault table, each fault applied to a copy and run against its test
 make test       # unit and top-level tests, closing with "N passed, N failed"
 make coverage   # line, branch and cover-point coverage of both builds from the top-level tests
