@@ -56,11 +56,11 @@ module hd_doa
   hd_stream_cfg_t [NumStreams-1:0] stream_cfg;
   logic [NumStreams-1:0] stream_resync;
   hd_stream_sts_t [NumStreams-1:0] stream_sts;
-  logic [7:0] skip_limit;
-  logic [3:0] retry_limit;
-  logic [23:0] watchdog_bound;
+  logic [SkipW-1:0] skip_limit;
+  logic [RetryLimitW-1:0] retry_limit;
+  logic [WatchdogW-1:0] watchdog_bound;
   hd_alive_cfg_t [3:0] alive_cfg;
-  logic [23:0] own_alive_period;
+  logic [AlivePeriodW-1:0] own_alive_period;
   logic own_alive_hold;
 
   // read path
@@ -136,13 +136,13 @@ module hd_doa
   logic peak_ready;
   hd_job_t peak_job;
   hd_peak_t [Cfg.NumAngles-1:0] peak_peaks;
-  logic [2:0] peak_count;
+  logic [AngleCountW-1:0] peak_count;
 
   logic result_valid;
   logic result_ready;
   hd_job_t result_job;
   hd_peak_t [Cfg.NumAngles-1:0] result_peaks;
-  logic [2:0] result_count;
+  logic [AngleCountW-1:0] result_count;
   hd_weights_t result_weights;
 
   // MVDR weights
@@ -167,14 +167,14 @@ module hd_doa
   // codebook
   hd_bank_state_e [Cfg.NumBanks-1:0] bank_state;
   logic bank_use;
-  logic [1:0] bank_use_idx;
+  logic [BankW-1:0] bank_use_idx;
   logic use_dec;
-  logic [1:0] use_dec_bank;
+  logic [BankW-1:0] use_dec_bank;
   logic load_req_valid;
-  logic [1:0] load_req_bank;
+  logic [BankW-1:0] load_req_bank;
   logic load_req_ready;
   logic cb_rd_en;
-  logic [1:0] cb_rd_bank;
+  logic [BankW-1:0] cb_rd_bank;
   logic [BankAddrW-1:0] cb_rd_addr;
   logic [Cfg.AxiDataW-1:0] cb_rd_data;
   logic cb_rd_uncorr;
