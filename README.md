@@ -223,7 +223,8 @@ that run passes: 98.3% lines and 95.4% branches small, 98.1% and 95.4% large,
 41 of 41 cover points in each build. The DoA figures of that run are those of
 the table above (256.0001 and 511.9999 cycles per record, worst latencies of
 1,576 and 2,657 cycles, accuracy unchanged). `.ci/run` was not run again after
-d819234.
+d819234. After it only documents changed, and the top level's literal widths
+took the equal named widths of hd_pkg (ee08cf2, lint and elab pass).
 
 The Verilator figures and every other test of `make test` come from one run
 of `.ci/run` on a clean clone of 669407b with an empty HOME, which passed
